@@ -1,0 +1,277 @@
+package eph_pkg;
+
+  // compile-time sizes
+  typedef struct packed {
+    int unsigned num_streams;
+    int unsigned fifo_depth;
+    int unsigned ts_width;
+    int unsigned record_width;
+    int unsigned wq_depth;
+    int unsigned rq_depth;
+    int unsigned ret_depth;
+    int unsigned row_bits;
+    int unsigned axi_id_width;
+    int unsigned axi_max_reads;
+    int unsigned axi_max_writes;
+    int unsigned init_depth;
+    int unsigned tag_width;
+    int unsigned age_width;
+  } eph_cfg_t;
+
+  localparam eph_cfg_t EphCfgDefault = '{
+    num_streams: 8,
+    fifo_depth: 64,
+    ts_width: 64,
+    record_width: 256,
+    wq_depth: 64,
+    rq_depth: 32,
+    ret_depth: 32,
+    row_bits: 16,
+    axi_id_width: 4,
+    axi_max_reads: 32,
+    axi_max_writes: 16,
+    init_depth: 64,
+    tag_width: 6,
+    age_width: 12
+  };
+
+  // fixed geometry of one DDR5 x32 subchannel
+  localparam int AddrWidth = 33;
+  localparam int BurstAddrWidth = 27;
+  localparam int LineBytes = 64;
+  localparam int LineBits = 512;
+  localparam int AxiDataWidth = 256;
+  localparam int AxiStrbWidth = 32;
+  localparam int ApbAddrWidth = 12;
+  localparam int BankGroups = 8;
+  localparam int BanksPerGroup = 4;
+  localparam int NumBanks = 32;
+  localparam int BankIndexBits = 2;
+  localparam int BankGroupBits = 3;
+  localparam int BankBits = 5;
+  localparam int ColBits = 6;
+  localparam int RowBits = 16;
+  localparam int DfiPhases = 4;
+  localparam int DfiDataWidth = 64;
+  localparam int DfiMaskWidth = 8;
+  localparam int DfiAddrWidth = 18;
+  localparam int BurstPhases = 8;
+
+  // records
+  localparam logic [15:0] LossMarkerSource = 16'hffff;
+  localparam int TriggerFlagBit = 0;
+
+  typedef struct packed {
+    logic [159:0] payload;
+    logic [15:0] flags;
+    logic [15:0] source;
+    logic [63:0] ts;
+  } eph_record_t;
+
+  // payload of a loss marker, low bits first
+  typedef struct packed {
+    logic [1:0] reserved;
+    logic [5:0] stream;
+    logic [23:0] count;
+    logic [63:0] last_ts;
+    logic [63:0] first_ts;
+  } eph_loss_payload_t;
+
+  // addresses
+  typedef logic [AddrWidth-1:0] eph_addr_t;
+  typedef logic [BurstAddrWidth-1:0] eph_burst_addr_t;
+
+  typedef struct packed {
+    logic [RowBits-1:0] row;
+    logic [BankIndexBits-1:0] bank;
+    logic [ColBits-1:0] col;
+    logic [BankGroupBits-1:0] bg;
+  } eph_dram_addr_t;
+
+  typedef struct packed {
+    logic [RowBits-1:0] bg0;
+    logic [RowBits-1:0] bg1;
+    logic [RowBits-1:0] bg2;
+    logic [RowBits-1:0] ba0;
+    logic [RowBits-1:0] ba1;
+  } eph_hash_t;
+
+  // decoded DRAM commands
+  typedef enum logic [3:0] {
+    CmdNop   = 4'd0,
+    CmdAct   = 4'd1,
+    CmdRd    = 4'd2,
+    CmdWr    = 4'd3,
+    CmdPre   = 4'd4,
+    CmdPreab = 4'd5,
+    CmdRefab = 4'd6,
+    CmdRefsb = 4'd7,
+    CmdMrw   = 4'd8,
+    CmdMrr   = 4'd9,
+    CmdMpc   = 4'd10,
+    CmdPde   = 4'd11,
+    CmdPdx   = 4'd12,
+    CmdSre   = 4'd13,
+    CmdSrx   = 4'd14
+  } eph_cmd_e;
+
+  typedef struct packed {
+    eph_cmd_e cmd;
+    logic [BankGroupBits-1:0] bg;
+    logic [BankIndexBits-1:0] bank;
+    logic [DfiAddrWidth-1:0] addr;
+  } eph_dfi_cmd_t;
+
+  function automatic logic eph_two_clock(input eph_cmd_e cmd);
+    return cmd inside {CmdAct, CmdRd, CmdWr, CmdMrr, CmdMrw};
+  endfunction
+
+  // LOAD_TIMING set, in DRAM clocks
+  typedef struct packed {
+    logic [7:0] tcl;
+    logic [7:0] tcwl;
+    logic [7:0] trcd;
+    logic [7:0] trp;
+    logic [7:0] tras;
+    logic [7:0] trc;
+    logic [7:0] trrd_s;
+    logic [7:0] trrd_l;
+    logic [7:0] tccd_s;
+    logic [7:0] tccd_l;
+    logic [7:0] tccd_l_wr;
+    logic [7:0] tfaw;
+    logic [7:0] twr;
+    logic [7:0] twtr_s;
+    logic [7:0] twtr_l;
+    logic [7:0] trtp;
+    logic [9:0] trfc;
+    logic [9:0] trfcsb;
+    logic [15:0] trefi;
+    logic [7:0] trefsbrd;
+    logic [7:0] txp;
+    logic [9:0] txs;
+    logic fgr_mode;
+  } eph_timing_t;
+
+  // scheduling and refresh policy
+  typedef struct packed {
+    logic [11:0] age_cap;
+    logic [11:0] conflict_threshold;
+    logic [6:0] wm_high;
+    logic [6:0] wm_low;
+    logic [5:0] batch_count;
+    logic [15:0] batch_time;
+    logic [3:0] refresh_limit;
+    logic [15:0] idle_pd;
+    logic [15:0] idle_sr;
+    logic [11:0] phyupd_limit;
+    logic [15:0] ctrlupd_interval;
+  } eph_policy_t;
+
+  // trace buffer settings
+  typedef struct packed {
+    eph_burst_addr_t base;
+    logic [BurstAddrWidth-1:0] size;
+    logic [27:0] pre_count;
+    logic [27:0] post_count;
+  } eph_buffer_cfg_t;
+
+  // DDR5-4800B in fine-granularity refresh mode
+  localparam eph_timing_t EphTimingDdr5_4800 = '{
+    tcl: 8'd40,
+    tcwl: 8'd38,
+    trcd: 8'd39,
+    trp: 8'd39,
+    tras: 8'd77,
+    trc: 8'd116,
+    trrd_s: 8'd8,
+    trrd_l: 8'd12,
+    tccd_s: 8'd8,
+    tccd_l: 8'd12,
+    tccd_l_wr: 8'd48,
+    tfaw: 8'd32,
+    twr: 8'd72,
+    twtr_s: 8'd6,
+    twtr_l: 8'd24,
+    trtp: 8'd18,
+    trfc: 10'd384,
+    trfcsb: 10'd312,
+    trefi: 16'd4680,
+    trefsbrd: 8'd72,
+    txp: 8'd18,
+    txs: 10'd408,
+    fgr_mode: 1'b1
+  };
+
+  // write queue insert, from capture or AXI
+  typedef struct packed {
+    eph_burst_addr_t addr;
+    logic [LineBits-1:0] data;
+    logic [LineBytes-1:0] mask;
+    logic capture;
+    logic [5:0] tag;
+  } eph_wq_req_t;
+
+  // read chunk, from AXI
+  typedef struct packed {
+    eph_burst_addr_t addr;
+    logic [4:0] slot;
+  } eph_rq_req_t;
+
+  // last beat of a write left the DFI
+  typedef struct packed {
+    logic [5:0] entry;
+    logic capture;
+    logic [5:0] tag;
+  } eph_wr_done_t;
+
+  // column command issued by the scheduler
+  typedef struct packed {
+    logic write;
+    logic [1:0] phase;
+    logic [5:0] entry;
+  } eph_col_issue_t;
+
+  // ACT or PRE changed bank state; all covers PREab and REFab
+  typedef struct packed {
+    logic act;
+    logic all;
+    logic [BankBits-1:0] bank;
+    logic [RowBits-1:0] row;
+  } eph_bank_evt_t;
+
+  // refresh request to the scheduler
+  typedef struct packed {
+    logic all;
+    logic [BankIndexBits-1:0] index;
+    logic urgent;
+  } eph_ref_req_t;
+
+  // copy of a queued write line into a return slot
+  typedef struct packed {
+    logic [5:0] entry;
+    logic [4:0] slot;
+  } eph_fwd_req_t;
+
+  // capture state seen by software
+  typedef enum logic [2:0] {
+    CapIdle      = 3'd0,
+    CapArmed     = 3'd1,
+    CapTriggered = 3'd2,
+    CapStopping  = 3'd3,
+    CapDone      = 3'd4
+  } eph_cap_state_e;
+
+  // scheduler events for counters
+  typedef struct packed {
+    logic row_hit;
+    logic row_miss;
+    logic row_conflict;
+  } eph_sched_evt_t;
+
+  function automatic logic [BankBits-1:0] eph_bank_id(input logic [BankGroupBits-1:0] bg,
+                                                       input logic [BankIndexBits-1:0] bank);
+    return {bank, bg};
+  endfunction
+
+endpackage
