@@ -162,6 +162,7 @@ package eph_pkg;
     logic [5:0] batch_count;
     logic [15:0] batch_time;
     logic [3:0] refresh_limit;
+    logic refsb_enable;
     logic [15:0] idle_pd;
     logic [15:0] idle_sr;
     logic [11:0] phyupd_limit;

@@ -64,7 +64,7 @@
 #define EPH_T_RFC               0x050u /* tRFC[9:0] tRFCsb[25:16] */
 #define EPH_T_REFI              0x054u /* tREFI[15:0] tREFSBRD[23:16] */
 #define EPH_T_PD                0x058u /* tXP[7:0] tXS[25:16] */
-#define EPH_REF_CTRL            0x05Cu /* fgr_mode[0] refresh_limit[7:4] */
+#define EPH_REF_CTRL            0x05Cu /* fgr_mode[0] refsb_enable[1] refresh_limit[7:4] */
 #define EPH_BUF_BASE_LO         0x060u /* byte address bits [31:6] in [31:6]; [5:0] read as zero */
 #define EPH_BUF_BASE_HI         0x064u /* byte address bit [32] in [0] */
 #define EPH_BUF_SIZE            0x068u /* buffer size in 64-byte bursts [26:0] */
