@@ -1,0 +1,58 @@
+# Ephraim-DMC build and check targets. Tool-specific recipes are in tools/flow.mk.
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+
+RTL_F := rtl/eph_dmc.f
+RTL_MACRO_F := rtl/eph_dmc_asap7.f
+MACRO_MODELS_F := rtl/asap7_macro_models.f
+DV_F := dv/dv.f
+VLT_WAIVERS := rtl/lint/waivers.vlt
+VFLAGS := -Wall -Wno-fatal --timing --assert -O2 --x-assign unique --x-initial unique \
+          -CFLAGS "-O1" --build-jobs $(JOBS)
+
+.PHONY: all lint test elab model formal synth pnr mutants coverage clean test-unit test-top
+
+all: lint test elab
+
+# lint: every shipped build, both linters
+lint:
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module eph_dmc
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_MACRO_F) -f $(MACRO_MODELS_F) --top-module eph_dmc
+	$(SLANG) --quiet -f $(RTL_F) --top eph_dmc
+	$(SLANG) --quiet -f $(RTL_MACRO_F) -f $(MACRO_MODELS_F) --top eph_dmc
+
+# top-level testbench
+$(BUILD)/sim/Veph_tb: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') $(wildcard dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh) $(DV_F)
+	mkdir -p $(BUILD)/sim
+	$(VERILATOR) --binary $(VFLAGS) $(VLT_WAIVERS) -f $(RTL_F) -f $(DV_F) --top-module eph_tb \
+	  -Mdir $(BUILD)/sim/obj -o ../Veph_tb > $(BUILD)/sim/build.log 2>&1 || (tail -40 $(BUILD)/sim/build.log; exit 1)
+
+test-top: $(BUILD)/sim/Veph_tb
+	dv/run_tests.sh $(BUILD)/sim/Veph_tb dv/tests/ci_tests.txt dv/tests/known_failing.txt $(BUILD)/sim
+
+include dv/unit/unit.mk
+
+test: test-unit test-top
+
+model:
+	model/run.sh $(BUILD)/model
+
+formal:
+	@for job in formal/*/*.sby; do \
+	  echo "formal: $$job"; \
+	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job > /dev/null || { echo "formal: $$job FAILED"; exit 1; }; \
+	  grep -q "DONE (PASS" $(BUILD)/formal/$$(basename $$job .sby)/status || { echo "formal: $$job not proved"; exit 1; }; \
+	done
+
+mutants: $(BUILD)/sim/Veph_tb
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)
+
+include tools/flow.mk

@@ -1,0 +1,2 @@
+.PHONY: test-unit
+test-unit:

@@ -1,0 +1,20 @@
+rtl/eph_pkg.sv
+rtl/common/eph_reset_sync.sv
+rtl/common/eph_fifo.sv
+rtl/common/eph_ram_1r1w.sv
+rtl/eph_ingress_lane.sv
+rtl/eph_ingress.sv
+rtl/eph_merge_node.sv
+rtl/eph_merger.sv
+rtl/eph_trace_buffer.sv
+rtl/eph_axi_port.sv
+rtl/eph_addr_map.sv
+rtl/eph_write_queue.sv
+rtl/eph_read_queue.sv
+rtl/eph_timing_engine.sv
+rtl/eph_scheduler.sv
+rtl/eph_refresh.sv
+rtl/eph_init_seq.sv
+rtl/eph_data_path.sv
+rtl/eph_regs.sv
+rtl/eph_dmc.sv
