@@ -2,19 +2,36 @@ rtl/eph_pkg.sv
 rtl/common/eph_reset_sync.sv
 rtl/common/eph_fifo.sv
 rtl/common/eph_ram_1r1w.sv
+rtl/eph_ingress_fifo.sv
 rtl/eph_ingress_lane.sv
 rtl/eph_ingress.sv
 rtl/eph_merge_node.sv
 rtl/eph_merger.sv
+rtl/eph_commit_tracker.sv
 rtl/eph_trace_buffer.sv
+rtl/eph_axi_decode.sv
+rtl/eph_axi_read.sv
+rtl/eph_axi_write.sv
 rtl/eph_axi_port.sv
 rtl/eph_addr_map.sv
+rtl/eph_age_matrix.sv
+rtl/eph_insert_row_hit.sv
 rtl/eph_write_queue.sv
 rtl/eph_read_queue.sv
+rtl/eph_slot_place.sv
 rtl/eph_timing_engine.sv
+rtl/eph_bank_table.sv
+rtl/eph_sched_ready.sv
+rtl/eph_sched_select.sv
+rtl/eph_sched_mode.sv
 rtl/eph_scheduler.sv
 rtl/eph_refresh.sv
+rtl/eph_phy_update.sv
 rtl/eph_init_seq.sv
+rtl/eph_write_data_path.sv
+rtl/eph_read_data_path.sv
 rtl/eph_data_path.sv
+rtl/eph_settings.sv
+rtl/eph_counters.sv
 rtl/eph_regs.sv
 rtl/eph_dmc.sv

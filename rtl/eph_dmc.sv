@@ -528,7 +528,7 @@ module eph_dmc
       .rst_n(rst_n_sync),
       .timing(timing),
       .policy(policy),
-      .enable(init_done),
+      .enable(init_done && timing_loaded),
       .capturing(capture_en),
       .index_busy(index_busy),
       .queues_empty(queues_empty),
