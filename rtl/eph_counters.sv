@@ -1,0 +1,170 @@
+module eph_counters
+  import eph_pkg::*;
+#(
+    parameter eph_cfg_t CFG = EphCfgDefault
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // events
+    input logic [CFG.num_streams-1:0] loss_event,
+    input logic [CFG.num_streams-1:0] order_error_event,
+    input eph_sched_evt_t sched_evt,
+    input logic latency_valid,
+    input logic [15:0] latency_cycles,
+
+    // counts
+    output logic [CFG.num_streams-1:0][31:0] loss_stream,
+    output logic [31:0] loss_total,
+    output logic [31:0] order_errors,
+    output logic [CFG.num_streams-1:0] order_streams,
+    output logic [31:0] row_hits,
+    output logic [31:0] row_misses,
+    output logic [31:0] row_conflicts,
+    output logic [31:0] host_reads,
+    output logic [63:0] latency_sum,
+    output logic [31:0] latency_max
+);
+
+  localparam int Streams = CFG.num_streams;
+  localparam int TallyWidth = $clog2(Streams + 1);
+
+  function automatic logic [31:0] saturating_add(input logic [31:0] count,
+                                                 input logic [15:0] amount);
+    logic [32:0] sum;
+    sum = {1'b0, count} + {17'd0, amount};
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  function automatic logic [TallyWidth-1:0] tally(input logic [Streams-1:0] bits);
+    logic [TallyWidth-1:0] total;
+    total = '0;
+    for (int i = 0; i < Streams; i++) begin
+      total = total + TallyWidth'(bits[i]);
+    end
+    return total;
+  endfunction
+
+  logic [Streams-1:0] loss_q;
+  logic [Streams-1:0] order_q;
+  eph_sched_evt_t sched_q;
+  logic latency_valid_q;
+  logic [15:0] latency_q;
+  logic [TallyWidth-1:0] loss_tally;
+  logic [TallyWidth-1:0] order_tally;
+  logic [31:0] latency_sum_lo;
+  logic [31:0] latency_sum_hi;
+  logic latency_carry;
+  logic [32:0] latency_sum_next;
+
+  // event stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_q <= '0;
+      order_q <= '0;
+      sched_q <= '0;
+      latency_valid_q <= 1'b0;
+      latency_q <= '0;
+      loss_tally <= '0;
+      order_tally <= '0;
+    end else if (clear) begin
+      loss_q <= '0;
+      order_q <= '0;
+      sched_q <= '0;
+      latency_valid_q <= 1'b0;
+      latency_q <= '0;
+      loss_tally <= '0;
+      order_tally <= '0;
+    end else begin
+      loss_q <= loss_event;
+      order_q <= order_error_event;
+      sched_q <= sched_evt;
+      latency_valid_q <= latency_valid;
+      latency_q <= latency_cycles;
+      loss_tally <= tally(loss_event);
+      order_tally <= tally(order_error_event);
+    end
+  end
+
+  // stream counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_stream <= '0;
+      loss_total <= '0;
+      order_errors <= '0;
+      order_streams <= '0;
+    end else if (clear) begin
+      loss_stream <= '0;
+      loss_total <= '0;
+      order_errors <= '0;
+      order_streams <= '0;
+    end else begin
+      for (int i = 0; i < Streams; i++) begin
+        loss_stream[i] <= saturating_add(loss_stream[i], 16'(loss_q[i]));
+      end
+      loss_total <= saturating_add(loss_total, 16'(loss_tally));
+      order_errors <= saturating_add(order_errors, 16'(order_tally));
+      order_streams <= order_streams | order_q;
+    end
+  end
+
+  // scheduler and host counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_hits <= '0;
+      row_misses <= '0;
+      row_conflicts <= '0;
+      host_reads <= '0;
+      latency_max <= '0;
+    end else if (clear) begin
+      row_hits <= '0;
+      row_misses <= '0;
+      row_conflicts <= '0;
+      host_reads <= '0;
+      latency_max <= '0;
+    end else begin
+      row_hits <= saturating_add(row_hits, 16'(sched_q.row_hit));
+      row_misses <= saturating_add(row_misses, 16'(sched_q.row_miss));
+      row_conflicts <= saturating_add(row_conflicts, 16'(sched_q.row_conflict));
+      host_reads <= saturating_add(host_reads, 16'(latency_valid_q));
+      if (latency_valid_q && (32'(latency_q) > latency_max)) begin
+        latency_max <= 32'(latency_q);
+      end
+    end
+  end
+
+  // The 64-bit sum is kept as a low word plus a registered carry that the high
+  // word takes one cycle later, so no stage holds more than a 32-bit add.
+  assign latency_sum_next = {1'b0, latency_sum_lo} + {17'd0, latency_valid_q ? latency_q : 16'd0};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latency_sum_lo <= '0;
+      latency_sum_hi <= '0;
+      latency_carry  <= 1'b0;
+    end else if (clear) begin
+      latency_sum_lo <= '0;
+      latency_sum_hi <= '0;
+      latency_carry  <= 1'b0;
+    end else begin
+      latency_sum_lo <= latency_sum_next[31:0];
+      latency_carry  <= latency_sum_next[32];
+      latency_sum_hi <= latency_sum_hi + 32'(latency_carry);
+    end
+  end
+
+  assign latency_sum = {latency_sum_hi + 32'(latency_carry), latency_sum_lo};
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as data; the flops still reset asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+  eph_counters_total_covers_streams :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (loss_total != '1) |-> (loss_total >= loss_stream[0]));
+  eph_counters_max_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) latency_max <= 32'hffff);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,306 @@
+module eph_init_seq
+  import eph_pkg::*;
+#(
+    parameter eph_cfg_t CFG = EphCfgDefault
+) (
+    input logic clk,
+    input logic rst_n,
+    input eph_policy_t policy,
+
+    // init table player
+    input logic start,
+    input logic [6:0] length,
+    input logic table_write_en,
+    input logic [5:0] table_index,
+    input logic [1:0] table_word,
+    // bits above each word's field are reserved
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [31:0] table_write_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [31:0] table_read_data,
+    output logic busy,
+    output logic done,
+    output logic phy_ready,
+    output eph_dfi_cmd_t [DfiPhases-1:0] cmd,
+
+    // quiesce
+    output logic sched_hold,
+    input  logic sched_quiet,
+    input  logic data_quiet,
+
+    // DFI init and update
+    output logic dfi_init_start,
+    input  logic dfi_init_complete,
+    output logic dfi_ctrlupd_req,
+    input  logic dfi_ctrlupd_ack,
+    input  logic dfi_phyupd_req,
+    output logic dfi_phyupd_ack,
+    output logic update_timeout_event
+);
+
+  localparam int Depth = CFG.init_depth;
+  localparam int Rows = (Depth + DfiPhases - 1) / DfiPhases;
+  localparam int RowIndexWidth = $clog2(Rows + 2);
+  localparam int RowSlots = 2 ** RowIndexWidth;
+  localparam int OffsetWidth = 17;
+
+  typedef struct packed {
+    logic [15:0] delay;
+    logic [DfiAddrWidth-1:0] addr;
+    logic [BankIndexBits-1:0] bank;
+    logic [BankGroupBits-1:0] bg;
+    logic [3:0] cmd;
+  } entry_t;
+
+  typedef entry_t [DfiPhases-1:0] row_t;
+
+  entry_t table_q[Depth];
+
+  row_t [1:0] window;
+  logic [RowIndexWidth-1:0] fetch_row;
+  logic [1:0] position;
+  logic [6:0] remaining;
+  logic [OffsetWidth-1:0] offset;
+  logic active;
+
+  logic in_run;
+  logic [6:0] run_length;
+  logic [6:0] run_remaining;
+  logic [OffsetWidth-1:0] run_offset;
+  logic [1:0] run_position;
+  logic [DfiPhases-1:0][2:0] window_slot;
+  entry_t [DfiPhases-1:0] upcoming;
+  logic [DfiPhases-1:0] fire;
+  logic [DfiPhases-1:0][3:0] slot;
+  logic [DfiPhases-1:0][OffsetWidth-1:0] end_offset;
+  logic [2:0] fired;
+  logic [2:0] advanced_position;
+  logic [6:0] remaining_next;
+  logic [OffsetWidth-1:0] offset_next;
+  logic active_next;
+  eph_dfi_cmd_t [DfiPhases-1:0] cmd_next;
+  row_t table_rows[RowSlots];
+  row_t fetched;
+  logic [1:0] last_fired;
+
+  logic update_hold;
+  logic init_complete_seen;
+
+  // A wait of zero is played as one clock, since two entries cannot share a slot.
+  function automatic logic [OffsetWidth-1:0] spacing(input logic [15:0] delay);
+    return (delay == '0) ? OffsetWidth'(1) : OffsetWidth'(delay);
+  endfunction
+
+  // table storage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Depth; i++) begin
+        table_q[i] <= '0;
+      end
+    end else if (table_write_en && (32'(table_index) < Depth)) begin
+      unique case (table_word)
+        2'd0: begin
+          table_q[table_index].cmd  <= table_write_data[3:0];
+          table_q[table_index].bg   <= table_write_data[6:4];
+          table_q[table_index].bank <= table_write_data[9:8];
+        end
+        2'd1: table_q[table_index].addr <= table_write_data[DfiAddrWidth-1:0];
+        2'd2: table_q[table_index].delay <= table_write_data[15:0];
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    table_read_data = '0;
+    if (32'(table_index) < Depth) begin
+      unique case (table_word)
+        2'd0: begin
+          table_read_data[3:0] = table_q[table_index].cmd;
+          table_read_data[6:4] = table_q[table_index].bg;
+          table_read_data[9:8] = table_q[table_index].bank;
+        end
+        2'd1: table_read_data[DfiAddrWidth-1:0] = table_q[table_index].addr;
+        2'd2: table_read_data[15:0] = table_q[table_index].delay;
+        default: ;
+      endcase
+    end
+  end
+
+  // run setup
+  assign in_run = start || active;
+  assign run_length = (32'(length) > Depth) ? 7'(Depth) : length;
+  assign run_remaining = start ? run_length : remaining;
+  assign run_offset = start ? '0 : offset;
+  assign run_position = start ? '0 : position;
+
+  // entries due in the cycle being prepared, up to one per slot
+  always_comb begin
+    for (int k = 0; k < DfiPhases; k++) begin
+      window_slot[k] = 3'(run_position) + 3'(k);
+      upcoming[k] = window[window_slot[k][2]][window_slot[k][1:0]];
+    end
+  end
+
+  always_comb begin
+    fire = '0;
+    slot = '0;
+    for (int k = 0; k < DfiPhases; k++) begin
+      if (k == 0) begin
+        slot[k] = (run_offset < OffsetWidth'(DfiPhases)) ? 4'(run_offset) : 4'(DfiPhases);
+        fire[k] = in_run && (run_remaining != '0) && (slot[k] < 4'(DfiPhases));
+      end else begin
+        slot[k] = slot[k-1] + ((spacing(upcoming[k-1].delay) < OffsetWidth'(DfiPhases)) ?
+                               4'(spacing(upcoming[k-1].delay)) : 4'(DfiPhases));
+        fire[k] = fire[k-1] && (32'(run_remaining) > k) && (slot[k] < 4'(DfiPhases));
+      end
+      end_offset[k] = OffsetWidth'(slot[k]) + spacing(upcoming[k].delay);
+    end
+  end
+
+  always_comb begin
+    fired = '0;
+    for (int k = 0; k < DfiPhases; k++) begin
+      fired = fired + 3'(fire[k]);
+    end
+  end
+
+  assign last_fired = 2'(fired - 3'd1);
+
+  always_comb begin
+    offset_next = '0;
+    if (fired == '0) begin
+      if (run_offset > OffsetWidth'(DfiPhases)) begin
+        offset_next = run_offset - OffsetWidth'(DfiPhases);
+      end
+    end else if (end_offset[last_fired] > OffsetWidth'(DfiPhases)) begin
+      offset_next = end_offset[last_fired] - OffsetWidth'(DfiPhases);
+    end
+  end
+
+  assign remaining_next = run_remaining - 7'(fired);
+  assign advanced_position = 3'(run_position) + fired;
+  assign active_next = in_run && ((remaining_next != '0) || (offset_next != '0));
+
+  always_comb begin
+    for (int phase = 0; phase < DfiPhases; phase++) begin
+      cmd_next[phase] = '{cmd: CmdNop, bg: '0, bank: '0, addr: '0};
+      for (int k = 0; k < DfiPhases; k++) begin
+        if (fire[k] && (slot[k] == 4'(phase))) begin
+          cmd_next[phase] = '{
+              cmd: eph_cmd_e'(upcoming[k].cmd),
+              bg: upcoming[k].bg,
+              bank: upcoming[k].bank,
+              addr: upcoming[k].addr
+          };
+        end
+      end
+    end
+  end
+
+  // table seen as rows of four, zero past the last entry
+  always_comb begin
+    for (int row = 0; row < RowSlots; row++) begin
+      for (int k = 0; k < DfiPhases; k++) begin
+        table_rows[row][k] = ((DfiPhases * row + k) < Depth) ? table_q[DfiPhases*row+k] : '0;
+      end
+    end
+  end
+
+  assign fetched = table_rows[fetch_row];
+
+  // The window holds rows 0 and 1 whenever the player is idle, so entry 0 can
+  // go out in the cycle after start without a table read on that path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window <= '0;
+      fetch_row <= RowIndexWidth'(2);
+      position <= '0;
+      remaining <= '0;
+      offset <= '0;
+      active <= 1'b0;
+    end else if (!in_run) begin
+      window[0] <= table_rows[0];
+      window[1] <= table_rows[1];
+      fetch_row <= RowIndexWidth'(2);
+      position <= '0;
+      remaining <= '0;
+      offset <= '0;
+      active <= 1'b0;
+    end else begin
+      if (advanced_position[2]) begin
+        window[0] <= window[1];
+        window[1] <= fetched;
+        fetch_row <= fetch_row + 1'b1;
+      end
+      position <= advanced_position[1:0];
+      remaining <= remaining_next;
+      offset <= offset_next;
+      active <= active_next;
+    end
+  end
+
+  // command slots and status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd  <= '0;
+      busy <= 1'b0;
+      done <= 1'b0;
+    end else begin
+      cmd  <= cmd_next;
+      busy <= in_run;
+      if (busy && !in_run) begin
+        done <= 1'b1;
+      end
+    end
+  end
+
+  // DFI init handshake, once per reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dfi_init_start <= 1'b0;
+      init_complete_seen <= 1'b0;
+      phy_ready <= 1'b0;
+    end else begin
+      phy_ready <= dfi_init_complete;
+      init_complete_seen <= init_complete_seen || dfi_init_complete;
+      dfi_init_start <= !(init_complete_seen || dfi_init_complete);
+    end
+  end
+
+  eph_phy_update u_phy_update (
+      .clk(clk),
+      .rst_n(rst_n),
+      .policy(policy),
+      .init_busy(busy),
+      .init_done(done),
+      .hold(update_hold),
+      .sched_quiet(sched_quiet),
+      .data_quiet(data_quiet),
+      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+      .dfi_phyupd_req(dfi_phyupd_req),
+      .dfi_phyupd_ack(dfi_phyupd_ack),
+      .timeout_event(update_timeout_event)
+  );
+
+  // start is a flop output, so raising the hold with it costs no timing
+  assign sched_hold = start || busy || update_hold;
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as data; the flops still reset asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+  eph_init_seq_cmd_only_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy |-> (cmd[0].cmd == CmdNop) && (cmd[1].cmd == CmdNop) && (cmd[2].cmd == CmdNop) &&
+      (cmd[3].cmd == CmdNop));
+  eph_init_seq_no_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !active && !busy);
+  eph_init_seq_done_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> done);
+  eph_init_seq_no_write_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) table_write_en |-> !in_run);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,188 @@
+module eph_phy_update
+  import eph_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input eph_policy_t policy,
+
+    // init player
+    input logic init_busy,
+    input logic init_done,
+
+    // quiesce
+    output logic hold,
+    input  logic sched_quiet,
+    input  logic data_quiet,
+
+    // DFI update handshakes
+    output logic dfi_ctrlupd_req,
+    input  logic dfi_ctrlupd_ack,
+    input  logic dfi_phyupd_req,
+    output logic dfi_phyupd_ack,
+
+    output logic timeout_event
+);
+
+  localparam int TimerWidth = 13;
+
+  typedef enum logic [2:0] {
+    UpdIdle,
+    UpdPhyWait,
+    UpdPhyAck,
+    UpdCtrlWait,
+    UpdCtrlReq,
+    UpdCtrlRelease
+  } update_state_e;
+
+  // policy fields other than the update limits belong to other units
+  /* verilator lint_off UNUSEDSIGNAL */
+  eph_policy_t policy_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign policy_unused = policy;
+
+  update_state_e state;
+  logic settled;
+  logic quiet;
+  logic [TimerWidth-1:0] timer;
+  logic timed_out;
+  logic [15:0] interval_count;
+  logic ctrl_due;
+  logic counting;
+
+  // The scheduler must have seen hold for a whole cycle before its quiet flag counts.
+  assign quiet = settled && sched_quiet && data_quiet && !init_busy;
+
+  assign counting = (state == UpdIdle) && init_done && !init_busy &&
+      (policy.ctrlupd_interval != '0);
+  assign ctrl_due = counting && (interval_count >= policy.ctrlupd_interval - 16'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= UpdIdle;
+      hold <= 1'b0;
+      settled <= 1'b0;
+      dfi_phyupd_ack <= 1'b0;
+      dfi_ctrlupd_req <= 1'b0;
+      timer <= '0;
+      timed_out <= 1'b0;
+      timeout_event <= 1'b0;
+      interval_count <= '0;
+    end else begin
+      settled <= hold;
+      timeout_event <= 1'b0;
+      if (timer != '1) begin
+        timer <= timer + 1'b1;
+      end
+      if (counting && !ctrl_due) begin
+        interval_count <= interval_count + 16'd1;
+      end
+
+      unique case (state)
+        UpdIdle: begin
+          if (dfi_phyupd_req) begin
+            state <= UpdPhyWait;
+            hold <= 1'b1;
+            timer <= TimerWidth'(1);
+            timed_out <= 1'b0;
+          end else if (ctrl_due) begin
+            state <= UpdCtrlWait;
+            hold <= 1'b1;
+            timer <= TimerWidth'(1);
+            timed_out <= 1'b0;
+          end
+        end
+
+        UpdPhyWait: begin
+          if (!dfi_phyupd_req) begin
+            state <= UpdIdle;
+            hold  <= 1'b0;
+          end else if (quiet) begin
+            state <= UpdPhyAck;
+            dfi_phyupd_ack <= 1'b1;
+          end
+          if (!timed_out && (timer >= TimerWidth'(policy.phyupd_limit))) begin
+            timed_out <= 1'b1;
+            timeout_event <= 1'b1;
+          end
+        end
+
+        // release the hold together with the ack
+        UpdPhyAck: begin
+          if (!dfi_phyupd_req) begin
+            state <= UpdIdle;
+            dfi_phyupd_ack <= 1'b0;
+            hold <= 1'b0;
+          end
+        end
+
+        UpdCtrlWait: begin
+          if (dfi_phyupd_req) begin
+            state <= UpdPhyWait;
+            timer <= TimerWidth'(1);
+            timed_out <= 1'b0;
+          end else if (quiet) begin
+            state <= UpdCtrlReq;
+            dfi_ctrlupd_req <= 1'b1;
+            timer <= TimerWidth'(1);
+          end
+          if (!timed_out && (timer >= TimerWidth'(policy.phyupd_limit))) begin
+            timed_out <= 1'b1;
+            timeout_event <= 1'b1;
+          end
+        end
+
+        // A PHY may leave a controller update unacknowledged, so the request
+        // is withdrawn after the same limit.
+        UpdCtrlReq: begin
+          if (dfi_ctrlupd_ack || (timer >= TimerWidth'(policy.phyupd_limit))) begin
+            state <= UpdCtrlRelease;
+            dfi_ctrlupd_req <= 1'b0;
+          end
+        end
+
+        UpdCtrlRelease: begin
+          if (!dfi_ctrlupd_ack) begin
+            state <= UpdIdle;
+            hold <= 1'b0;
+            interval_count <= '0;
+          end
+        end
+
+        default: begin
+          state <= UpdIdle;
+          hold <= 1'b0;
+          dfi_phyupd_ack <= 1'b0;
+          dfi_ctrlupd_req <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as data; the flops still reset asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+  eph_phy_update_ack_when_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      dfi_phyupd_ack
+  ) |-> $past(
+      sched_quiet && data_quiet && hold
+  ));
+  eph_phy_update_ctrl_when_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      dfi_ctrlupd_req
+  ) |-> $past(
+      sched_quiet && data_quiet && hold
+  ));
+  eph_phy_update_ack_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_phyupd_ack |-> hold);
+  eph_phy_update_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_ctrlupd_req |-> hold);
+  eph_phy_update_one_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dfi_phyupd_ack && dfi_ctrlupd_req));
+  eph_phy_update_ack_until_req_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_phyupd_ack && dfi_phyupd_req |=> dfi_phyupd_ack);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,240 @@
+module eph_refresh
+  import eph_pkg::*;
+#(
+    // sizes are fixed by the DDR5 geometry here
+    /* verilator lint_off UNUSEDPARAM */
+    parameter eph_cfg_t CFG = EphCfgDefault
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk,
+    input logic rst_n,
+    input eph_timing_t timing,
+    input eph_policy_t policy,
+    input logic enable,
+    input logic capturing,
+    input logic [BanksPerGroup-1:0] index_busy,
+    input logic queues_empty,
+
+    // request to the scheduler
+    output logic ref_valid,
+    output eph_ref_req_t ref_req,
+    input logic ref_done_valid,
+    // the echo's urgent bit is not needed to match it
+    /* verilator lint_off UNUSEDSIGNAL */
+    input eph_ref_req_t ref_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [BanksPerGroup-1:0] ref_pending_index,
+    output logic [BanksPerGroup-1:0] ref_urgent_index,
+
+    output logic [7:0] max_postpone
+);
+
+  localparam int Indices = BanksPerGroup;
+  localparam int DebtWidth = 8;
+  localparam int ClockWidth = 17;
+  localparam logic signed [DebtWidth-1:0] DebtMax = 8'sd127;
+
+  // only the refresh fields are used here; the power states are not built
+  /* verilator lint_off UNUSEDSIGNAL */
+  eph_timing_t timing_unused;
+  eph_policy_t policy_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign timing_unused = timing;
+  assign policy_unused = policy;
+
+  logic [ClockWidth-1:0] interval_clocks;
+  logic [ClockWidth-1:0] clocks_next;
+  logic tick;
+  logic signed [DebtWidth-1:0] debt;
+  logic signed [DebtWidth-1:0] limit;
+  logic [Indices-1:0] round_done;
+  logic [Indices-1:0] round_after;
+  logic [Indices-1:0] busy_q;
+  logic empty_q;
+  logic capturing_q;
+
+  logic done_match;
+  logic [Indices-1:0] done_mask;
+  logic paid;
+  logic subbank_mode;
+  logic use_subbank;
+  logic at_limit;
+  logic may_pull_in;
+  logic owed;
+  logic idle;
+  logic round_open;
+  logic [Indices-1:0] free_mask;
+  logic [Indices-1:0] pick_mask;
+  logic [BankIndexBits-1:0] pick_index;
+  logic pick_found;
+  logic request;
+  eph_ref_req_t request_next;
+
+  function automatic logic [Indices-1:0] index_mask(input logic all,
+                                                    input logic [BankIndexBits-1:0] index);
+    logic [Indices-1:0] mask;
+    mask = '0;
+    mask[index] = 1'b1;
+    return all ? '1 : mask;
+  endfunction
+
+  // queue state is one cycle old here, which only steers the index choice
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      empty_q <= 1'b0;
+      capturing_q <= 1'b0;
+    end else begin
+      busy_q <= index_busy;
+      empty_q <= queues_empty;
+      capturing_q <= capturing;
+    end
+  end
+
+  // tREFI in DRAM clocks, four per cycle
+  assign clocks_next = interval_clocks + ClockWidth'(DfiPhases);
+  assign tick = enable && (clocks_next >= ClockWidth'(timing.trefi));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interval_clocks <= '0;
+    end else if (!enable) begin
+      interval_clocks <= '0;
+    end else if (tick) begin
+      interval_clocks <= clocks_next - ClockWidth'(timing.trefi);
+    end else begin
+      interval_clocks <= clocks_next;
+    end
+  end
+
+  // payment: a REFab or the REFsb that closes a round
+  assign done_match = ref_valid && ref_done_valid;
+  assign done_mask = index_mask(ref_done.all, ref_done.index);
+  assign round_after = round_done | done_mask;
+  assign paid = done_match && (ref_done.all || (round_after == '1));
+
+  assign subbank_mode = timing.fgr_mode && policy.refsb_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debt <= '0;
+      round_done <= '0;
+      max_postpone <= '0;
+    end else if (!enable) begin
+      debt <= '0;
+      round_done <= '0;
+    end else begin
+      if (tick && !paid && (debt != DebtMax)) begin
+        debt <= debt + 8'sd1;
+      end else if (paid && !tick) begin
+        debt <= debt - 8'sd1;
+      end
+      if (!subbank_mode || paid) begin
+        round_done <= '0;
+      end else if (done_match) begin
+        round_done <= round_after;
+      end
+      if ((debt > 0) && (8'(debt) > max_postpone)) begin
+        max_postpone <= 8'(debt);
+      end
+    end
+  end
+
+  // request choice
+  assign limit = DebtWidth'({1'b0, policy.refresh_limit});
+  assign at_limit = debt >= limit;
+  assign may_pull_in = debt > -limit;
+  assign owed = debt > 0;
+  assign idle = empty_q && !capturing_q;
+  assign round_open = round_done != '0;
+  assign use_subbank = subbank_mode && (round_open || capturing_q);
+  assign free_mask = ~round_done & ~busy_q;
+
+  // idle indices first; the busy one only once the round is urgent
+  assign pick_mask = (free_mask != '0) ? free_mask : (at_limit ? ~round_done : '0);
+
+  always_comb begin
+    pick_index = '0;
+    pick_found = 1'b0;
+    for (int i = Indices - 1; i >= 0; i--) begin
+      if (pick_mask[i]) begin
+        pick_index = BankIndexBits'(i);
+        pick_found = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    request = 1'b0;
+    request_next = '{all: 1'b0, index: pick_index, urgent: at_limit};
+    if (use_subbank) begin
+      request = pick_found && (round_open || may_pull_in || at_limit);
+    end else begin
+      request_next.all = 1'b1;
+      request_next.index = '0;
+      request = at_limit || (idle && may_pull_in) || (!capturing_q && owed);
+    end
+  end
+
+  // The request is held until its echo; only the urgent bit may rise meanwhile.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid <= 1'b0;
+      ref_req   <= '0;
+    end else if (ref_valid) begin
+      if (done_match) begin
+        ref_valid <= 1'b0;
+      end else if (at_limit) begin
+        ref_req.urgent <= 1'b1;
+      end
+    end else if (enable && request) begin
+      ref_valid <= 1'b1;
+      ref_req   <= request_next;
+    end
+  end
+
+  assign ref_pending_index = ref_valid ? index_mask(ref_req.all, ref_req.index) : '0;
+  assign ref_urgent_index = (ref_valid && ref_req.urgent) ? index_mask(
+      ref_req.all, ref_req.index
+  ) : '0;
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as data; the flops still reset asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+  eph_refresh_echo_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_done_valid |-> ref_valid && (ref_done.all == ref_req.all) &&
+      (ref_req.all || (ref_done.index == ref_req.index)));
+  eph_refresh_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_valid && !ref_done_valid |=> ref_valid && $stable(
+      ref_req.all
+  ) && $stable(
+      ref_req.index
+  ) && !$fell(
+      ref_req.urgent
+  ));
+  eph_refresh_round_no_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_valid && !ref_req.all |-> !round_done[ref_req.index]);
+  eph_refresh_refab_between_rounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_valid && ref_req.all |-> round_done == '0);
+  eph_refresh_pull_in_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      ref_valid
+  ) && !round_open |-> $past(
+      may_pull_in
+  ));
+  eph_refresh_urgent_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_valid && $past(
+      ref_valid && at_limit
+  ) && !$past(
+      ref_done_valid
+  ) |-> ref_req.urgent);
+  eph_refresh_none_before_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |-> debt == '0 && !$rose(ref_valid));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

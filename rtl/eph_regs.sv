@@ -1,0 +1,493 @@
+module eph_regs
+  import eph_pkg::*;
+#(
+    parameter eph_cfg_t CFG = EphCfgDefault
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [ApbAddrWidth-1:0] paddr,
+    input logic [31:0] pwdata,
+    output logic [31:0] prdata,
+    output logic pready,
+    output logic pslverr,
+
+    // applied settings
+    output eph_timing_t timing,
+    output eph_policy_t policy,
+    output eph_buffer_cfg_t buffer_cfg,
+    output eph_hash_t hash,
+    output logic timing_loaded,
+
+    // commands
+    output logic cmd_arm,
+    output logic cmd_disarm,
+    output logic cmd_force_trigger,
+    output logic cmd_run_init,
+
+    // init table window
+    output logic [6:0] init_length,
+    output logic table_write_en,
+    output logic [5:0] table_index,
+    output logic [1:0] table_word,
+    output logic [31:0] table_write_data,
+    input logic [31:0] table_read_data,
+
+    // status
+    input logic arm_ok,
+    input eph_cap_state_e capture_state,
+    input logic init_busy,
+    input logic init_done,
+    input logic phy_ready,
+    input eph_addr_t trigger_addr,
+    input eph_addr_t oldest_addr,
+    input eph_addr_t commit_addr,
+    input logic [63:0] record_count,
+
+    // events
+    input logic [CFG.num_streams-1:0] loss_event,
+    input logic [CFG.num_streams-1:0] order_error_event,
+    input eph_sched_evt_t sched_evt,
+    input logic latency_valid,
+    input logic [15:0] latency_cycles,
+    input logic [7:0] ref_max_postpone,
+    input logic trigger_event,
+    input logic capture_done_event,
+    input logic update_timeout_event,
+
+    output logic irq
+);
+
+  localparam int Streams = CFG.num_streams;
+  localparam int IrqBits = 6;
+
+  // register offsets
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCmd = 12'h004;
+  localparam logic [11:0] RegState = 12'h008;
+  localparam logic [11:0] RegIrqStatus = 12'h00c;
+  localparam logic [11:0] RegIrqEnable = 12'h010;
+  localparam logic [11:0] RegCmdError = 12'h014;
+  localparam logic [11:0] RegCounterClear = 12'h018;
+  localparam logic [11:0] RegTrigAddrLo = 12'h100;
+  localparam logic [11:0] RegTrigAddrHi = 12'h104;
+  localparam logic [11:0] RegOldestLo = 12'h108;
+  localparam logic [11:0] RegOldestHi = 12'h10c;
+  localparam logic [11:0] RegCommitLo = 12'h110;
+  localparam logic [11:0] RegCommitHi = 12'h114;
+  localparam logic [11:0] RegRecordsLo = 12'h118;
+  localparam logic [11:0] RegRecordsHi = 12'h11c;
+  localparam logic [11:0] RegLossTotal = 12'h120;
+  localparam logic [11:0] RegOrderErrors = 12'h124;
+  localparam logic [11:0] RegOrderStreams = 12'h128;
+  localparam logic [11:0] RegLossStream = 12'h140;
+  localparam logic [11:0] RegRowHits = 12'h160;
+  localparam logic [11:0] RegRowMisses = 12'h164;
+  localparam logic [11:0] RegRowConflicts = 12'h168;
+  localparam logic [11:0] RegHostReads = 12'h16c;
+  localparam logic [11:0] RegLatSumLo = 12'h170;
+  localparam logic [11:0] RegLatSumHi = 12'h174;
+  localparam logic [11:0] RegLatMax = 12'h178;
+  localparam logic [11:0] RegRefMaxPostpone = 12'h17c;
+
+  localparam logic [31:0] IdValue = 32'h4550_4831;
+
+  // command bits
+  localparam int CmdLoadTiming = 0;
+  localparam int CmdRunInit = 1;
+  localparam int CmdArm = 2;
+  localparam int CmdDisarm = 3;
+  localparam int CmdForceTrigger = 4;
+
+  // refusal codes
+  typedef enum logic [3:0] {
+    ErrNone        = 4'd0,
+    ErrLocked      = 4'd1,
+    ErrTiming      = 4'd2,
+    ErrRefreshMode = 4'd3,
+    ErrBuffer      = 4'd4,
+    ErrPolicy      = 4'd5,
+    ErrNoTiming    = 4'd6,
+    ErrNoInit      = 4'd7,
+    ErrArmSize     = 4'd8,
+    ErrNotArmed    = 4'd9,
+    ErrCommand     = 4'd10
+  } error_e;
+
+  // interrupt bits
+  localparam int IrqTrigger = 0;
+  localparam int IrqCaptureDone = 1;
+  localparam int IrqLoss = 2;
+  localparam int IrqOrderError = 3;
+  localparam int IrqInitDone = 4;
+  localparam int IrqUpdateTimeout = 5;
+
+  logic access;
+  logic write_access;
+  logic read_access;
+  logic read_setup;
+  logic [31:0] read_data;
+  logic idle_or_done;
+  logic settings_locked;
+
+  logic [31:0] staging_read_data;
+  logic [3:0] load_error;
+  logic arm_too_large;
+
+  logic [31:0] read_value;
+  logic addr_mapped;
+  logic addr_read_only;
+  logic addr_staging;
+  logic addr_table;
+  logic loss_stream_hit;
+  logic [$clog2(Streams)-1:0] loss_stream_index;
+
+  logic cmd_write;
+  logic cmd_one_hot;
+  error_e cmd_refusal;
+  logic cmd_accept;
+  logic load_accept;
+  logic staging_write;
+  logic write_refused;
+
+  error_e cmd_error;
+  logic [IrqBits-1:0] irq_status;
+  logic [IrqBits-1:0] irq_enable;
+  logic [IrqBits-1:0] irq_set;
+  logic init_busy_q;
+  logic trigger_seen;
+
+  logic trig_hi;
+  logic oldest_hi;
+  logic commit_hi;
+  logic [31:0] records_hi;
+  logic [31:0] lat_sum_hi;
+
+  logic counter_clear;
+  logic [Streams-1:0][31:0] loss_stream;
+  logic [31:0] loss_total;
+  logic [31:0] order_errors;
+  logic [Streams-1:0] order_streams;
+  logic [31:0] row_hits;
+  logic [31:0] row_misses;
+  logic [31:0] row_conflicts;
+  logic [31:0] host_reads;
+  logic [63:0] latency_sum;
+  logic [31:0] latency_max;
+
+  // APB phases
+  assign access = psel && penable;
+  assign write_access = access && pwrite;
+  assign read_access = access && !pwrite;
+  assign read_setup = psel && !penable && !pwrite;
+
+  // zero wait states, held low while in reset
+  assign pready = access && rst_n;
+
+  assign idle_or_done = (capture_state == CapIdle) || (capture_state == CapDone);
+  assign settings_locked = !idle_or_done || init_busy;
+
+  // address decode
+  assign addr_table = (paddr[11:10] == 2'b01) && (paddr[1:0] == 2'b00) &&
+      (32'(paddr[9:4]) < CFG.init_depth);
+  assign loss_stream_hit = (paddr >= RegLossStream) && (paddr[1:0] == 2'b00) &&
+      (32'(paddr - RegLossStream) < 32'(4 * Streams));
+  assign loss_stream_index = $clog2(Streams)'((paddr - RegLossStream) >> 2);
+
+  always_comb begin
+    read_value = '0;
+    addr_mapped = 1'b1;
+    addr_read_only = 1'b1;
+    if (addr_table) begin
+      addr_read_only = 1'b0;
+      read_value = table_read_data;
+    end else if (addr_staging) begin
+      addr_read_only = 1'b0;
+      read_value = staging_read_data;
+    end else if (loss_stream_hit) begin
+      read_value = loss_stream[loss_stream_index];
+    end else begin
+      unique case (paddr)
+        RegId: read_value = IdValue;
+        RegCmd: addr_read_only = 1'b0;
+        RegState: begin
+          read_value[2:0] = capture_state;
+          read_value[3]   = init_done;
+          read_value[4]   = init_busy;
+          read_value[5]   = timing_loaded;
+          read_value[6]   = (loss_total != '0);
+          read_value[7]   = (order_streams != '0);
+          read_value[8]   = !arm_ok;
+          read_value[9]   = phy_ready;
+          read_value[10]  = trigger_seen;
+        end
+        RegIrqStatus: begin
+          addr_read_only = 1'b0;
+          read_value[IrqBits-1:0] = irq_status;
+        end
+        RegIrqEnable: begin
+          addr_read_only = 1'b0;
+          read_value[IrqBits-1:0] = irq_enable;
+        end
+        RegCmdError: read_value[3:0] = cmd_error;
+        RegCounterClear: addr_read_only = 1'b0;
+        RegTrigAddrLo: read_value = trigger_addr[31:0];
+        RegTrigAddrHi: read_value = 32'(trig_hi);
+        RegOldestLo: read_value = oldest_addr[31:0];
+        RegOldestHi: read_value = 32'(oldest_hi);
+        RegCommitLo: read_value = commit_addr[31:0];
+        RegCommitHi: read_value = 32'(commit_hi);
+        RegRecordsLo: read_value = record_count[31:0];
+        RegRecordsHi: read_value = records_hi;
+        RegLossTotal: read_value = loss_total;
+        RegOrderErrors: read_value = order_errors;
+        RegOrderStreams: read_value = 32'(order_streams);
+        RegRowHits: read_value = row_hits;
+        RegRowMisses: read_value = row_misses;
+        RegRowConflicts: read_value = row_conflicts;
+        RegHostReads: read_value = host_reads;
+        RegLatSumLo: read_value = latency_sum[31:0];
+        RegLatSumHi: read_value = lat_sum_hi;
+        RegLatMax: read_value = latency_max;
+        RegRefMaxPostpone: read_value = 32'(ref_max_postpone);
+        default: addr_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // Read data is taken in the setup phase, which keeps the table and counter
+  // multiplexers off the path from PADDR to PRDATA. The flop has no reset
+  // because every access reloads it, including one whose setup phase lies in reset.
+  always_ff @(posedge clk) begin
+    if (read_setup) begin
+      read_data <= addr_mapped ? read_value : '0;
+    end
+  end
+
+  assign prdata = read_access ? read_data : '0;
+
+  // command decode and refusal
+  assign cmd_write = write_access && (paddr == RegCmd);
+  assign cmd_one_hot = (pwdata[31:5] == '0) && $onehot(pwdata[4:0]);
+
+  always_comb begin
+    cmd_refusal = ErrNone;
+    if (!cmd_one_hot) begin
+      cmd_refusal = ErrCommand;
+    end else if (pwdata[CmdLoadTiming]) begin
+      if (settings_locked || !arm_ok) begin
+        cmd_refusal = ErrLocked;
+      end else begin
+        cmd_refusal = error_e'(load_error);
+      end
+    end else if (pwdata[CmdRunInit]) begin
+      if (!idle_or_done) begin
+        cmd_refusal = ErrLocked;
+      end else if (!timing_loaded) begin
+        cmd_refusal = ErrNoTiming;
+      end else if (init_busy) begin
+        cmd_refusal = ErrLocked;
+      end else if (!phy_ready) begin
+        cmd_refusal = ErrNoInit;
+      end
+    end else if (pwdata[CmdArm]) begin
+      if (!idle_or_done) begin
+        cmd_refusal = ErrLocked;
+      end else if (!timing_loaded) begin
+        cmd_refusal = ErrNoTiming;
+      end else if (!init_done) begin
+        cmd_refusal = ErrNoInit;
+      end else if (init_busy || !arm_ok) begin
+        cmd_refusal = ErrLocked;
+      end else if (arm_too_large) begin
+        cmd_refusal = ErrArmSize;
+      end
+    end else if (pwdata[CmdDisarm]) begin
+      if ((capture_state != CapArmed) && (capture_state != CapTriggered)) begin
+        cmd_refusal = ErrNotArmed;
+      end
+    end else if (capture_state != CapArmed) begin
+      cmd_refusal = ErrNotArmed;
+    end
+  end
+
+  assign cmd_accept = cmd_write && (cmd_refusal == ErrNone);
+  assign load_accept = cmd_accept && pwdata[CmdLoadTiming];
+  assign staging_write = write_access && addr_staging && !settings_locked;
+  assign write_refused = (addr_read_only || ((addr_staging || addr_table) && settings_locked) ||
+                          ((paddr == RegCmd) && (cmd_refusal != ErrNone)));
+  assign pslverr = access && rst_n && (!addr_mapped || (pwrite && write_refused));
+
+  // init table window
+  assign table_index = paddr[9:4];
+  assign table_word = paddr[3:2];
+  assign table_write_en = write_access && addr_table && !settings_locked;
+  assign table_write_data = pwdata;
+
+  // staging and applied set
+  eph_settings u_settings (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_en(staging_write),
+      .addr(paddr),
+      .write_data(pwdata),
+      .read_data(staging_read_data),
+      .hit(addr_staging),
+      .load(load_accept),
+      .load_error(load_error),
+      .arm_too_large(arm_too_large),
+      .timing(timing),
+      .policy(policy),
+      .buffer_cfg(buffer_cfg),
+      .hash(hash),
+      .timing_loaded(timing_loaded),
+      .init_length(init_length)
+  );
+
+  // command pulses, one cycle after the access
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_run_init <= 1'b0;
+      cmd_arm <= 1'b0;
+      cmd_disarm <= 1'b0;
+      cmd_force_trigger <= 1'b0;
+    end else begin
+      cmd_run_init <= cmd_accept && pwdata[CmdRunInit];
+      cmd_arm <= cmd_accept && pwdata[CmdArm];
+      cmd_disarm <= cmd_accept && pwdata[CmdDisarm];
+      cmd_force_trigger <= cmd_accept && pwdata[CmdForceTrigger];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_error <= ErrNone;
+    end else if (cmd_write) begin
+      cmd_error <= cmd_refusal;
+    end
+  end
+
+  // interrupts
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqTrigger] = trigger_event;
+    irq_set[IrqCaptureDone] = capture_done_event;
+    irq_set[IrqLoss] = |loss_event;
+    irq_set[IrqOrderError] = |order_error_event;
+    irq_set[IrqInitDone] = init_busy_q && !init_busy;
+    irq_set[IrqUpdateTimeout] = update_timeout_event;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status  <= '0;
+      irq_enable  <= '0;
+      init_busy_q <= 1'b0;
+    end else begin
+      init_busy_q <= init_busy;
+      if (write_access && (paddr == RegIrqStatus)) begin
+        irq_status <= (irq_status & ~pwdata[IrqBits-1:0]) | irq_set;
+      end else begin
+        irq_status <= irq_status | irq_set;
+      end
+      if (write_access && (paddr == RegIrqEnable)) begin
+        irq_enable <= pwdata[IrqBits-1:0];
+      end
+    end
+  end
+
+  assign irq = |(irq_status & irq_enable);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_seen <= 1'b0;
+    end else if (cmd_accept && pwdata[CmdArm]) begin
+      trigger_seen <= 1'b0;
+    end else if (trigger_event) begin
+      trigger_seen <= 1'b1;
+    end
+  end
+
+  // high words captured together with their low word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trig_hi <= 1'b0;
+      oldest_hi <= 1'b0;
+      commit_hi <= 1'b0;
+      records_hi <= '0;
+      lat_sum_hi <= '0;
+    end else if (read_setup) begin
+      if (paddr == RegTrigAddrLo) begin
+        trig_hi <= trigger_addr[32];
+      end
+      if (paddr == RegOldestLo) begin
+        oldest_hi <= oldest_addr[32];
+      end
+      if (paddr == RegCommitLo) begin
+        commit_hi <= commit_addr[32];
+      end
+      if (paddr == RegRecordsLo) begin
+        records_hi <= record_count[63:32];
+      end
+      if (paddr == RegLatSumLo) begin
+        lat_sum_hi <= latency_sum[63:32];
+      end
+    end
+  end
+
+  // counters
+  assign counter_clear = write_access && (paddr == RegCounterClear);
+
+  eph_counters #(
+      .CFG(CFG)
+  ) u_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(counter_clear),
+      .loss_event(loss_event),
+      .order_error_event(order_error_event),
+      .sched_evt(sched_evt),
+      .latency_valid(latency_valid),
+      .latency_cycles(latency_cycles),
+      .loss_stream(loss_stream),
+      .loss_total(loss_total),
+      .order_errors(order_errors),
+      .order_streams(order_streams),
+      .row_hits(row_hits),
+      .row_misses(row_misses),
+      .row_conflicts(row_conflicts),
+      .host_reads(host_reads),
+      .latency_sum(latency_sum),
+      .latency_max(latency_max)
+  );
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as data; the flops still reset asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+  eph_regs_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> pready);
+  eph_regs_ready_only_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !access |-> !pready && !pslverr);
+  eph_regs_rdata_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_access |-> prdata == '0);
+  eph_regs_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(psel && !penable));
+  eph_regs_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {cmd_run_init, cmd_arm, cmd_disarm, cmd_force_trigger}
+  ));
+  eph_regs_refused_no_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_write && (cmd_refusal != ErrNone) |=> !(cmd_run_init || cmd_arm || cmd_disarm ||
+      cmd_force_trigger));
+  eph_regs_locked_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settings_locked |-> !staging_write && !table_write_en && !load_accept);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
