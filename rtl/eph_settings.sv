@@ -77,6 +77,11 @@ module eph_settings
 
   // LOAD_TIMING checks, first failing group wins, reading only some fields
   /* verilator lint_off UNUSEDSIGNAL */
+  // the data path fetches a write line three cycles ahead and queues 16 bursts in flight
+  localparam logic [7:0] MinCwl = 8'd16;
+  localparam logic [7:0] MinCl = 8'd8;
+  localparam logic [7:0] MaxLatency = 8'd128;
+
   function automatic logic [3:0] check_staging(input eph_timing_t t, input eph_policy_t p,
                                                input eph_buffer_cfg_t b);
     logic [8:0] ras_rp;
@@ -89,7 +94,8 @@ module eph_settings
     timing_bad = ({1'b0, t.trc} < ras_rp) || (t.tras < t.trcd) || (t.tccd_l < t.tccd_s) ||
         (t.trrd_l < t.trrd_s) || (t.twtr_l < t.twtr_s) || (cl_10 <= {1'b0, t.tcwl}) ||
         (t.tcl == '0) || (t.tcwl == '0) || (t.trcd == '0) || (t.trp == '0) ||
-        (t.tccd_s == '0) || (t.trefi == '0) || (t.trefi <= {6'd0, t.trfc});
+        (t.tccd_s == '0) || (t.trefi == '0) || (t.trefi <= {6'd0, t.trfc}) ||
+        (t.tcwl < MinCwl) || (t.tcl < MinCl) || (t.tcwl > MaxLatency) || (t.tcl > MaxLatency);
     if (timing_bad) begin
       return ErrTiming;
     end
