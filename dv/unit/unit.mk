@@ -1,2 +1,23 @@
-.PHONY: test-unit
-test-unit:
+# unit testbenches of the merger and the scheduler
+
+UNIT_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps -O2 -CFLAGS -O1 \
+               --build-jobs $(JOBS) $(VLT_WAIVERS)
+MERGER_SEEDS ?= 1 2 3
+
+.PHONY: test-unit unit-merger test-unit-merger
+
+unit-merger:
+	mkdir -p $(BUILD)/unit/merger
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_merger -f dv/unit/merger/tb_merger.f \
+	  -Mdir $(BUILD)/unit/merger/obj -o ../tb_merger > $(BUILD)/unit/merger/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/merger/build.log; exit 1; }
+
+test-unit-merger: unit-merger
+	@for seed in $(MERGER_SEEDS); do \
+	  $(BUILD)/unit/merger/tb_merger +seed=$$seed > $(BUILD)/unit/merger/seed$$seed.log 2>&1 \
+	    && grep -q "^PASS" $(BUILD)/unit/merger/seed$$seed.log \
+	    && echo "tb_merger seed $$seed: pass" \
+	    || { tail -20 $(BUILD)/unit/merger/seed$$seed.log; echo "tb_merger seed $$seed: FAIL"; exit 1; }; \
+	done
+
+test-unit: test-unit-merger

@@ -1,0 +1,57 @@
+module eph_ingress
+  import eph_pkg::*;
+#(
+    parameter eph_cfg_t CFG = EphCfgDefault,
+    parameter type record_t = eph_record_t
+) (
+    input logic clk,
+    // disable iff in the assertions reads rst_n, which lint takes for a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic capture_en,
+    input logic flush,
+
+    input logic [CFG.num_streams-1:0] stream_valid,
+    input logic [CFG.num_streams-1:0][CFG.record_width-1:0] stream_record,
+    input logic [CFG.num_streams-1:0][CFG.ts_width-1:0] stream_heartbeat,
+
+    output logic [CFG.num_streams-1:0] lane_valid,
+    output record_t [CFG.num_streams-1:0] lane_record,
+    output logic [CFG.num_streams-1:0][CFG.ts_width-1:0] lane_bound,
+    input logic [CFG.num_streams-1:0] lane_ready,
+
+    output logic [CFG.num_streams-1:0] loss_event,
+    output logic [CFG.num_streams-1:0] order_error_event
+);
+
+  for (genvar i = 0; i < CFG.num_streams; i++) begin : g_lane
+    eph_ingress_lane #(
+        .CFG(CFG),
+        .record_t(record_t),
+        .StreamIndex(i)
+    ) u_lane (
+        .clk(clk),
+        .rst_n(rst_n),
+        .capture_en(capture_en),
+        .flush(flush),
+        .stream_valid(stream_valid[i]),
+        .stream_record(stream_record[i]),
+        .stream_heartbeat(stream_heartbeat[i]),
+        .lane_valid(lane_valid[i]),
+        .lane_record(lane_record[i]),
+        .lane_bound(lane_bound[i]),
+        .lane_ready(lane_ready[i]),
+        .loss_event(loss_event[i]),
+        .order_error_event(order_error_event[i])
+    );
+  end
+
+`ifndef SYNTHESIS
+  eph_ingress_record_width :
+  assert property (@(posedge clk) disable iff (!rst_n) $bits(record_t) == CFG.record_width);
+  eph_ingress_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> lane_valid == '0);
+`endif
+
+endmodule
