@@ -1,0 +1,1056 @@
+`timescale 1ns / 1ps
+
+module tb_eph_scheduler;
+  import eph_pkg::*;
+
+  localparam eph_cfg_t CFG = EphCfgDefault;
+  localparam int WqDepth = CFG.wq_depth;
+  localparam int RqDepth = CFG.rq_depth;
+  localparam int WqIndexWidth = $clog2(WqDepth);
+  localparam int RqIndexWidth = $clog2(RqDepth);
+  localparam int Never = -100000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #0.8335 clk = ~clk;
+
+  eph_timing_t timing;
+  eph_policy_t policy;
+  logic hold;
+  logic quiet;
+
+  logic [WqDepth-1:0] wq_pending;
+  eph_dram_addr_t [WqDepth-1:0] wq_addr;
+  logic [WqDepth-1:0] wq_row_hit;
+  logic [WqDepth-1:0][WqDepth-1:0] wq_older;
+  logic [WqDepth-1:0] wq_urgent;
+  logic [WqDepth-1:0] wq_aged;
+  logic [WqIndexWidth:0] wq_count;
+  logic [RqDepth-1:0] rq_pending;
+  logic [RqDepth-1:0] rq_blocked;
+  eph_dram_addr_t [RqDepth-1:0] rq_addr;
+  logic [RqDepth-1:0] rq_row_hit;
+  logic [RqDepth-1:0][RqDepth-1:0] rq_older;
+  logic [RqDepth-1:0] rq_urgent;
+  logic [RqDepth-1:0] rq_aged;
+  logic [RqIndexWidth:0] rq_count;
+
+  logic col_issue_valid;
+  eph_col_issue_t col_issue;
+  logic [NumBanks-1:0] bank_open;
+  logic [NumBanks-1:0][RowBits-1:0] bank_row;
+  logic bank_evt_valid;
+  eph_bank_evt_t bank_evt;
+  logic ref_valid;
+  eph_ref_req_t ref_req;
+  logic ref_done_valid;
+  eph_ref_req_t ref_done;
+  logic [BanksPerGroup-1:0] ref_pending_index;
+  logic [BanksPerGroup-1:0] ref_urgent_index;
+  logic [BanksPerGroup-1:0] index_busy;
+  logic queues_empty;
+  eph_dfi_cmd_t [DfiPhases-1:0] dfi_cmd;
+  eph_sched_evt_t evt;
+
+  eph_scheduler #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timing(timing),
+      .policy(policy),
+      .hold(hold),
+      .quiet(quiet),
+      .wq_pending(wq_pending),
+      .wq_addr(wq_addr),
+      .wq_row_hit(wq_row_hit),
+      .wq_older(wq_older),
+      .wq_urgent(wq_urgent),
+      .wq_aged(wq_aged),
+      .wq_count(wq_count),
+      .rq_pending(rq_pending),
+      .rq_blocked(rq_blocked),
+      .rq_addr(rq_addr),
+      .rq_row_hit(rq_row_hit),
+      .rq_older(rq_older),
+      .rq_urgent(rq_urgent),
+      .rq_aged(rq_aged),
+      .rq_count(rq_count),
+      .col_issue_valid(col_issue_valid),
+      .col_issue(col_issue),
+      .bank_open(bank_open),
+      .bank_row(bank_row),
+      .bank_evt_valid(bank_evt_valid),
+      .bank_evt(bank_evt),
+      .ref_valid(ref_valid),
+      .ref_req(ref_req),
+      .ref_done_valid(ref_done_valid),
+      .ref_done(ref_done),
+      .ref_pending_index(ref_pending_index),
+      .ref_urgent_index(ref_urgent_index),
+      .index_busy(index_busy),
+      .queues_empty(queues_empty),
+      .dfi_cmd(dfi_cmd),
+      .evt(evt)
+  );
+
+  int cycle;
+  always @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
+
+  // queue model
+
+  typedef struct {
+    bit valid;
+    int id;
+    int seq;
+    int age;
+    int bank;
+    int row;
+    int col;
+  } entry_t;
+
+  typedef struct {
+    bit write;
+    int bank;
+    int row;
+    int col;
+    int id;
+  } insert_t;
+
+  entry_t wq[WqDepth];
+  entry_t rq[RqDepth];
+  insert_t inserts[$];
+  int next_seq;
+  int next_id;
+  int issue_time[int];
+  int issue_cycle[int];
+  int insert_cycle[int];
+  int overflow_count;
+
+  bit model_open[NumBanks];
+  int model_row[NumBanks];
+
+  function automatic eph_dram_addr_t pack_addr(int bank, int row, int col);
+    eph_dram_addr_t addr;
+    addr.row  = RowBits'(row);
+    addr.bank = BankIndexBits'(bank >> BankGroupBits);
+    addr.bg   = BankGroupBits'(bank);
+    addr.col  = ColBits'(col);
+    return addr;
+  endfunction
+
+  always_comb begin
+    int count;
+    count = 0;
+    for (int i = 0; i < WqDepth; i++) begin
+      bit behind;
+      behind = 0;
+      for (int j = 0; j < WqDepth; j++) begin
+        wq_older[i][j] = wq[i].valid && wq[j].valid && wq[j].seq < wq[i].seq;
+        if (wq_older[i][j] && wq[j].bank == wq[i].bank && wq[j].row == wq[i].row &&
+            wq[j].col == wq[i].col)
+          behind = 1;
+      end
+      wq_pending[i] = wq[i].valid && !behind;
+      wq_addr[i] = pack_addr(wq[i].bank, wq[i].row, wq[i].col);
+      wq_row_hit[i] = wq[i].valid && model_open[wq[i].bank] && model_row[wq[i].bank] == wq[i].row;
+      wq_urgent[i] = wq[i].valid && wq[i].age >= int'(policy.age_cap);
+      wq_aged[i] = wq[i].valid && wq[i].age >= int'(policy.conflict_threshold);
+      count += int'(wq[i].valid);
+    end
+    wq_count = (WqIndexWidth + 1)'(count);
+    count = 0;
+    for (int i = 0; i < RqDepth; i++) begin
+      for (int j = 0; j < RqDepth; j++) begin
+        rq_older[i][j] = rq[i].valid && rq[j].valid && rq[j].seq < rq[i].seq;
+      end
+      rq_pending[i] = rq[i].valid;
+      rq_blocked[i] = 1'b0;
+      rq_addr[i] = pack_addr(rq[i].bank, rq[i].row, rq[i].col);
+      rq_row_hit[i] = rq[i].valid && model_open[rq[i].bank] && model_row[rq[i].bank] == rq[i].row;
+      rq_urgent[i] = rq[i].valid && rq[i].age >= int'(policy.age_cap);
+      rq_aged[i] = rq[i].valid && rq[i].age >= int'(policy.conflict_threshold);
+      count += int'(rq[i].valid);
+    end
+    rq_count = (RqIndexWidth + 1)'(count);
+  end
+
+  // outputs of the cycle that ends at the next edge
+  logic seen_col_valid;
+  eph_col_issue_t seen_col;
+  logic seen_evt_valid;
+  eph_bank_evt_t seen_evt;
+  logic seen_ref_done;
+
+  always @(negedge clk) begin
+    seen_col_valid = rst_n && col_issue_valid;
+    seen_col = col_issue;
+    seen_evt_valid = rst_n && bank_evt_valid;
+    seen_evt = bank_evt;
+    seen_ref_done = rst_n && ref_done_valid;
+  end
+
+  // the model changes just after the edge, as the queue flops would; entries age, free on
+  // col_issue and take inserts, and row-hit bits follow bank_evt
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (wq[i]) wq[i].valid = 0;
+      foreach (rq[i]) rq[i].valid = 0;
+      foreach (model_open[b]) model_open[b] = 0;
+    end else begin
+      #0.1;
+      foreach (wq[i]) if (wq[i].valid) wq[i].age++;
+      foreach (rq[i]) if (rq[i].valid) rq[i].age++;
+
+      if (seen_col_valid) begin
+        if (seen_col.write) begin
+          if (!wq_pending[seen_col.entry[WqIndexWidth-1:0]])
+            $fatal(
+                1,
+                "cycle %0d: WR issued for write entry %0d that is not pending",
+                cycle,
+                seen_col.entry
+            );
+          wq[seen_col.entry[WqIndexWidth-1:0]].valid = 0;
+        end else begin
+          if (!rq_pending[seen_col.entry[RqIndexWidth-1:0]])
+            $fatal(
+                1,
+                "cycle %0d: RD issued for read entry %0d that is not pending",
+                cycle,
+                seen_col.entry
+            );
+          rq[seen_col.entry[RqIndexWidth-1:0]].valid = 0;
+        end
+      end
+
+      if (seen_evt_valid) begin
+        if (seen_evt.all) foreach (model_open[b]) model_open[b] = 0;
+        else begin
+          model_open[seen_evt.bank] = seen_evt.act;
+          if (seen_evt.act) model_row[seen_evt.bank] = int'(seen_evt.row);
+        end
+      end
+
+      if (seen_ref_done) begin
+        ref_valid = 1'b0;
+        ref_pending_index = '0;
+        ref_urgent_index = '0;
+        foreach (ref_urgent_since[k]) ref_urgent_since[k] = Never;
+        foreach (ref_pending_since[k]) ref_pending_since[k] = Never;
+      end
+
+      while (inserts.size() > 0) begin
+        insert_t request;
+        int slot;
+        request = inserts.pop_front();
+        slot = -1;
+        if (request.write) begin
+          for (int i = 0; i < WqDepth; i++)
+          if (!wq[i].valid && slot < 0 && !(seen_col_valid && seen_col.write &&
+                int'(seen_col.entry) == i))
+            slot = i;
+          if (slot < 0) begin
+            overflow_count++;
+            continue;
+          end
+          wq[slot] = '{1, request.id, next_seq, 0, request.bank, request.row, request.col};
+        end else begin
+          for (int i = 0; i < RqDepth; i++)
+          if (!rq[i].valid && slot < 0 && !(seen_col_valid && !seen_col.write &&
+                int'(seen_col.entry) == i))
+            slot = i;
+          if (slot < 0) begin
+            overflow_count++;
+            continue;
+          end
+          rq[slot] = '{1, request.id, next_seq, 0, request.bank, request.row, request.col};
+        end
+        insert_cycle[request.id] = cycle;
+        next_seq++;
+      end
+    end
+  end
+
+  // free slots are taken only by the model, so the counts below are those of the last edge
+  function automatic int write_free();
+    int free;
+    free = 0;
+    foreach (wq[i]) free += int'(!wq[i].valid);
+    return free;
+  endfunction
+
+  task automatic push(bit write, int bank, int row, int col, output int id);
+    insert_t request;
+    request.write = write;
+    request.bank = bank;
+    request.row = row;
+    request.col = col;
+    request.id = next_id;
+    id = next_id;
+    next_id++;
+    inserts.push_back(request);
+  endtask
+
+  // legality reference, written from the timing set
+
+  typedef struct {
+    int time_;
+    eph_cmd_e cmd;
+    int bank;
+    int row;
+    int id;
+  } log_t;
+
+  log_t cmd_log[$];
+  int violations;
+  int col_count;
+  int row_count;
+  int last_act[NumBanks];
+  int last_pre[NumBanks];
+  int last_rd[NumBanks];
+  int last_wr[NumBanks];
+  int last_refsb_index[BanksPerGroup];
+  int last_refsb;
+  int last_refab;
+  int act_history[$];
+  int group_act[BankGroups];
+  int group_rd[BankGroups];
+  int group_wr[BankGroups];
+  int rank_act;
+  int rank_rd;
+  int rank_wr;
+  bit ref_open[NumBanks];
+  int ref_row[NumBanks];
+  int ca_busy_until;
+  int ref_urgent_since[BanksPerGroup];
+  int ref_pending_since[BanksPerGroup];
+  int hit_events;
+  int miss_events;
+  int conflict_events;
+
+  function automatic void violation(string text);
+    violations++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void need(int now, int since, int spacing, string text);
+    if (now - since < spacing)
+      violation($sformatf("%s: %0d clocks, needs %0d", text, now - since, spacing));
+  endfunction
+
+  function automatic void reset_reference();
+    foreach (last_act[b]) begin
+      last_act[b] = Never;
+      last_pre[b] = Never;
+      last_rd[b]  = Never;
+      last_wr[b]  = Never;
+      ref_open[b] = 0;
+    end
+    foreach (last_refsb_index[k]) last_refsb_index[k] = Never;
+    foreach (group_act[g]) begin
+      group_act[g] = Never;
+      group_rd[g]  = Never;
+      group_wr[g]  = Never;
+    end
+    last_refsb = Never;
+    last_refab = Never;
+    rank_act = Never;
+    rank_rd = Never;
+    rank_wr = Never;
+    act_history.delete();
+    ca_busy_until = Never;
+  endfunction
+
+  function automatic void check_act_rank(int now, string name);
+    need(now, rank_act, int'(timing.trrd_s), {name, " tRRD_S"});
+    need(now, last_refsb, int'(timing.trefsbrd), {name, " tREFSBRD"});
+    if (act_history.size() >= 4)
+      need(now, act_history[act_history.size()-4], int'(timing.tfaw), {name, " tFAW"});
+  endfunction
+
+  function automatic void check_pre(int now, int bank, string name);
+    need(now, last_act[bank], int'(timing.tras), {name, " tRAS"});
+    need(now, last_rd[bank], int'(timing.trtp), {name, " tRTP"});
+    need(now, last_wr[bank], int'(timing.tcwl) + 8 + int'(timing.twr), {name, " write to PRE"});
+  endfunction
+
+  function automatic void reference_command(int now, eph_dfi_cmd_t command, int entry_id);
+    int bank;
+    int group;
+    int index;
+    bank  = int'({command.bank, command.bg});
+    group = int'(command.bg);
+    index = int'(command.bank);
+    if (command.cmd == CmdNop) return;
+    if (now <= ca_busy_until)
+      violation($sformatf("%s on the second clock of a command", command.cmd.name()));
+    if (eph_two_clock(command.cmd)) ca_busy_until = now + 1;
+
+    cmd_log.push_back('{now, command.cmd, bank,
+                      (command.cmd == CmdAct) ? int'(command.addr[15:0]) : 0, entry_id});
+
+    unique case (command.cmd)
+      CmdAct: begin
+        if (ref_open[bank]) violation($sformatf("ACT to open bank %0d", bank));
+        need(now, last_act[bank], int'(timing.trc), "ACT tRC");
+        need(now, last_pre[bank], int'(timing.trp), "ACT tRP");
+        need(now, last_refsb_index[index], int'(timing.trfcsb), "ACT tRFCsb");
+        need(now, last_refab, int'(timing.trfc), "ACT tRFC");
+        need(now, group_act[group], int'(timing.trrd_l), "ACT tRRD_L");
+        check_act_rank(now, "ACT");
+        if (ref_pending_since[index] != Never && ref_pending_since[index] < cycle)
+          violation("ACT to a bank whose refresh is requested");
+        ref_open[bank] = 1;
+        ref_row[bank] = int'(command.addr[15:0]);
+        last_act[bank] = now;
+        group_act[group] = now;
+        rank_act = now;
+        act_history.push_back(now);
+        row_count++;
+      end
+      CmdRd, CmdWr: begin
+        bit write;
+        write = command.cmd == CmdWr;
+        if (!ref_open[bank])
+          violation($sformatf("%s to closed bank %0d", command.cmd.name(), bank));
+        need(now, last_act[bank], int'(timing.trcd), "column tRCD");
+        need(now, rank_rd, int'(timing.tccd_s), "column tCCD_S after RD");
+        need(now, rank_wr, int'(timing.tccd_s), "column tCCD_S after WR");
+        if (write) begin
+          need(now, group_wr[group], int'(timing.tccd_l_wr), "WR tCCD_L_WR");
+          need(now, rank_rd, int'(timing.tcl) + 10 - int'(timing.tcwl), "read to write");
+        end else begin
+          need(now, group_rd[group], int'(timing.tccd_l), "RD tCCD_L");
+          need(now, rank_wr, int'(timing.tcwl) + 8 + int'(timing.twtr_s), "write to read S");
+          need(now, group_wr[group], int'(timing.tcwl) + 8 + int'(timing.twtr_l),
+               "write to read L");
+        end
+        if (ref_urgent_since[index] != Never && ref_urgent_since[index] < cycle)
+          violation($sformatf("column command to bank %0d of urgently refreshing index", bank));
+        if (write) begin
+          last_wr[bank] = now;
+          group_wr[group] = now;
+          rank_wr = now;
+        end else begin
+          last_rd[bank] = now;
+          group_rd[group] = now;
+          rank_rd = now;
+        end
+        col_count++;
+      end
+      CmdPre: begin
+        if (!ref_open[bank]) violation($sformatf("PRE to closed bank %0d", bank));
+        check_pre(now, bank, "PRE");
+        ref_open[bank] = 0;
+        last_pre[bank] = now;
+        row_count++;
+      end
+      CmdPreab: begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (ref_open[b]) check_pre(now, b, "PREab");
+          ref_open[b] = 0;
+          last_pre[b] = now;
+        end
+        row_count++;
+      end
+      CmdRefsb: begin
+        for (int g = 0; g < BankGroups; g++) begin
+          int b;
+          b = index * BankGroups + g;
+          if (ref_open[b]) violation($sformatf("REFsb with bank %0d open", b));
+          need(now, last_pre[b], int'(timing.trp), "REFsb tRP");
+          need(now, last_act[b], int'(timing.trc), "REFsb tRC");
+          need(now, group_act[g], int'(timing.trrd_l), "REFsb tRRD_L");
+        end
+        need(now, last_refsb_index[index], int'(timing.trfcsb), "REFsb tRFCsb");
+        need(now, last_refab, int'(timing.trfc), "REFsb tRFC");
+        check_act_rank(now, "REFsb");
+        last_refsb_index[index] = now;
+        last_refsb = now;
+        rank_act = now;
+        foreach (group_act[g]) group_act[g] = now;
+        act_history.push_back(now);
+        row_count++;
+      end
+      CmdRefab: begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (ref_open[b]) violation($sformatf("REFab with bank %0d open", b));
+          need(now, last_pre[b], int'(timing.trp), "REFab tRP");
+        end
+        foreach (last_refsb_index[k])
+        need(now, last_refsb_index[k], int'(timing.trfcsb), "REFab tRFCsb");
+        need(now, last_refab, int'(timing.trfc), "REFab tRFC");
+        last_refab = now;
+        row_count++;
+      end
+      default: violation($sformatf("unexpected command %s", command.cmd.name()));
+    endcase
+  endfunction
+
+  // +trace prints every cycle's commands
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
+  always @(negedge clk) begin
+    if (trace && rst_n) begin
+      string line;
+      line = "";
+      for (int phase = 0; phase < DfiPhases; phase++)
+      if (dfi_cmd[phase].cmd != CmdNop)
+        line = {
+          line,
+          $sformatf(
+              " %0d:%s b%0d",
+              phase,
+              dfi_cmd[phase].cmd.name(),
+              int'({
+                dfi_cmd[phase].bank, dfi_cmd[phase].bg
+              })
+          )
+        };
+      $display("%0d wq %0d rq %0d mode %0d armed %0d%s", cycle, wq_count, rq_count, dut.mode_write,
+               dut.read_armed, line);
+    end
+  end
+
+  // DFI, issue and event checks, on the outputs of the current cycle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int col_phase;
+      int row_commands;
+      col_phase = -1;
+      row_commands = 0;
+      for (int phase = 0; phase < DfiPhases; phase++) begin
+        eph_dfi_cmd_t command;
+        int entry_id;
+        command  = dfi_cmd[phase];
+        entry_id = -1;
+        if (command.cmd inside {CmdRd, CmdWr}) begin
+          entry_t entry;
+          if (col_phase >= 0) violation("two column commands in one cycle");
+          col_phase = phase;
+          if (!col_issue_valid || int'(col_issue.phase) != phase ||
+              col_issue.write != (command.cmd == CmdWr))
+            violation("column command without matching col_issue");
+          entry = col_issue.write ? wq[col_issue.entry[WqIndexWidth-1:0]] :
+              rq[col_issue.entry[RqIndexWidth-1:0]];
+          if (entry.bank != int'({command.bank, command.bg}) ||
+              int'(command.addr[9:4]) != entry.col || command.addr[3:0] != 0)
+            violation("column command address differs from its entry");
+          if (!ref_open[entry.bank] || ref_row[entry.bank] != entry.row)
+            violation($sformatf("column command of entry id %0d to a row that is not open", entry.id
+                      ));
+          entry_id = entry.id;
+          issue_time[entry.id] = cycle * DfiPhases + phase;
+          issue_cycle[entry.id] = cycle;
+        end else if (command.cmd != CmdNop) begin
+          row_commands++;
+        end
+        if (command.cmd inside {CmdPre, CmdRefsb, CmdPreab, CmdRefab} && col_issue_valid) begin
+          int col_bank;
+          col_bank = int'({dfi_cmd[col_issue.phase].bank, dfi_cmd[col_issue.phase].bg});
+          if (command.cmd inside {CmdPreab, CmdRefab} ||
+              (command.cmd == CmdPre && col_bank == int'({command.bank, command.bg})) ||
+              (command.cmd == CmdRefsb && (col_bank >> BankGroupBits) == int'(command.bank)))
+            violation($sformatf("%s meets a column command to one of its banks", command.cmd.name()
+                      ));
+        end
+        reference_command(cycle * DfiPhases + phase, command, entry_id);
+      end
+      if (row_commands > 1) violation("two row commands in one cycle");
+      if (col_issue_valid && col_phase < 0) violation("col_issue without a column command");
+      if ((evt.row_hit + evt.row_miss + evt.row_conflict) != int'(col_issue_valid))
+        violation("evt is not one pulse per column command");
+      hit_events += int'(evt.row_hit);
+      miss_events += int'(evt.row_miss);
+      conflict_events += int'(evt.row_conflict);
+      for (int b = 0; b < NumBanks; b++) begin
+        if (bank_open[b] != model_open[b] || (bank_open[b] && int'(bank_row[b]) != model_row[b]))
+          violation($sformatf("exported bank table differs at bank %0d", b));
+      end
+      if (ref_done_valid) begin
+        bit found;
+        found = 0;
+        for (int phase = 0; phase < DfiPhases; phase++) begin
+          if (ref_req.all && dfi_cmd[phase].cmd == CmdRefab) found = 1;
+          if (!ref_req.all && dfi_cmd[phase].cmd == CmdRefsb &&
+              dfi_cmd[phase].bank == ref_req.index)
+            found = 1;
+        end
+        if (!found || ref_done != ref_req || !ref_valid) violation("ref_done without its REF");
+      end
+      if (violations > 0) $fatal(1, "legality reference failed");
+    end
+  end
+
+  // refresh request model: flags follow the request until its echo
+  task automatic request_refresh(bit all, int index, bit urgent);
+    ref_req.all = all;
+    ref_req.index = BankIndexBits'(index);
+    ref_req.urgent = urgent;
+    ref_valid = 1'b1;
+    if (all) begin
+      ref_pending_index = '1;
+      if (urgent) ref_urgent_index = '1;
+    end else begin
+      ref_pending_index[index] = 1'b1;
+      if (urgent) ref_urgent_index[index] = 1'b1;
+    end
+    foreach (ref_urgent_since[k]) if (ref_urgent_index[k]) ref_urgent_since[k] = cycle;
+    foreach (ref_pending_since[k]) if (ref_pending_index[k]) ref_pending_since[k] = cycle;
+  endtask
+
+  // helpers
+
+  task automatic step(int cycles = 1);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  function automatic bit idle();
+    return inserts.size() == 0 && wq_count == 0 && rq_count == 0;
+  endfunction
+
+  task automatic drain(int limit, string name);
+    int waited;
+    waited = 0;
+    while (!idle()) begin
+      step();
+      waited++;
+      if (waited > limit) $fatal(1, "%s: requests left after %0d cycles", name, limit);
+    end
+    step(40);
+  endtask
+
+  task automatic wait_issue(int id, int limit, string name);
+    int waited;
+    waited = 0;
+    while (!issue_time.exists(
+        id
+    )) begin
+      step();
+      waited++;
+      if (waited > limit) $fatal(1, "%s: request %0d not issued after %0d cycles", name, id, limit);
+    end
+  endtask
+
+  task automatic restart(string name);
+    rst_n = 1'b0;
+    hold = 1'b0;
+    ref_valid = 1'b0;
+    ref_req = '0;
+    ref_pending_index = '0;
+    ref_urgent_index = '0;
+    foreach (ref_urgent_since[k]) ref_urgent_since[k] = Never;
+    foreach (ref_pending_since[k]) ref_pending_since[k] = Never;
+    inserts.delete();
+    issue_time.delete();
+    issue_cycle.delete();
+    insert_cycle.delete();
+    cmd_log.delete();
+    overflow_count = 0;
+    reset_reference();
+    step(3);
+    rst_n = 1'b1;
+    step(3);
+    $display("%s", name);
+  endtask
+
+  function automatic int find_log(eph_cmd_e cmd, int bank, int after);
+    foreach (cmd_log[i]) begin
+      if (cmd_log[i].cmd == cmd && cmd_log[i].bank == bank && cmd_log[i].time_ > after)
+        return cmd_log[i].time_;
+    end
+    return Never;
+  endfunction
+
+  function automatic int count_log(eph_cmd_e cmd, int bank, int after);
+    int count;
+    count = 0;
+    foreach (cmd_log[i])
+    if (cmd_log[i].cmd == cmd && cmd_log[i].bank == bank && cmd_log[i].time_ > after) count++;
+    return count;
+  endfunction
+
+  // open a row in a bank through one read, then let every timer expire
+  task automatic open_row(int bank, int row);
+    int id;
+    push(0, bank, row, 63, id);
+    wait_issue(id, 400, "open_row");
+    step(60);
+  endtask
+
+  // tests
+
+  task automatic test_worked_example();
+    int a, b, c, d;
+    int start;
+    int pre_b, act_b, act_d;
+    restart("worked example");
+    open_row(0, 5);
+    start = cycle * DfiPhases;
+    push(0, 0, 5, 1, a);
+    push(0, 0, 7, 2, b);
+    push(0, 0, 5, 3, c);
+    push(0, 1, 2, 4, d);
+    wait_issue(b, 400, "worked example");
+    wait_issue(d, 400, "worked example");
+    step(20);
+    pre_b = find_log(CmdPre, 0, start);
+    act_b = find_log(CmdAct, 0, start);
+    act_d = find_log(CmdAct, 1, start);
+    if (!(issue_time[a] < issue_time[c] && issue_time[c] < pre_b && pre_b < act_b &&
+          act_b < issue_time[b]))
+      $fatal(
+          1,
+          "worked example: order RD A %0d, RD C %0d, PRE %0d, ACT %0d, RD B %0d",
+          issue_time[a],
+          issue_time[c],
+          pre_b,
+          act_b,
+          issue_time[b]
+      );
+    if (!(act_d < pre_b)) $fatal(1, "worked example: ACT D %0d not before PRE B %0d", act_d, pre_b);
+    if (count_log(CmdPre, 0, start) != 1 || count_log(CmdAct, 0, start) != 1)
+      $fatal(
+          1,
+          "worked example: bank 0 took %0d PRE and %0d ACT",
+          count_log(
+              CmdPre, 0, start
+          ),
+          count_log(
+              CmdAct, 0, start
+          )
+      );
+    $display("  RD A %0d, RD C %0d, ACT D %0d, PRE B %0d, ACT B %0d, RD B %0d", issue_time[a],
+             issue_time[c], act_d, pre_b, act_b, issue_time[b]);
+  endtask
+
+  // each case ends in one conflict whose PRE lands in a different slot
+  int conflict_slots[4];
+  int hit_slots[4];
+
+  task automatic measure_conflict(int pre_after, int id, string name);
+    int pre_time, act_time, rd_time, latency;
+    pre_time = find_log(CmdPre, 0, pre_after);
+    act_time = find_log(CmdAct, 0, pre_time);
+    rd_time  = issue_time[id];
+    latency  = rd_time + int'(timing.tcl) - pre_time;
+    $display("  %s: PRE slot %0d, ACT +%0d, RD +%0d, conflict %0d clocks", name, pre_time % 4,
+             act_time - pre_time, rd_time - act_time, latency);
+    if (latency != int'(timing.trp) + int'(timing.trcd) + int'(timing.tcl))
+      $fatal(1, "%s: conflict measured %0d", name, latency);
+    conflict_slots[pre_time%4]++;
+    hit_slots[rd_time%4]++;
+  endtask
+
+  task automatic test_latency();
+    int h, m, b, x;
+    int start;
+
+    restart("isolated conflict, PRE in slot 0");
+    open_row(0, 5);
+    start = cycle * DfiPhases;
+    push(0, 0, 7, 0, b);
+    wait_issue(b, 400, "conflict");
+    measure_conflict(start, b, "fresh conflict");
+
+    restart("isolated conflict after a hit");
+    open_row(0, 5);
+    start = cycle * DfiPhases;
+    push(0, 0, 5, 1, h);
+    push(0, 0, 7, 0, b);
+    wait_issue(b, 400, "conflict");
+    measure_conflict(start, b, "hit then conflict");
+
+    restart("isolated conflict after a miss");
+    start = cycle * DfiPhases;
+    push(0, 0, 5, 1, m);
+    push(0, 0, 7, 0, b);
+    wait_issue(b, 400, "conflict");
+    measure_conflict(start, b, "miss then conflict");
+
+    restart("isolated conflict after an ACT shifted by a column command");
+    open_row(8, 3);
+    start = cycle * DfiPhases;
+    push(0, 8, 3, 1, x);
+    push(0, 0, 5, 1, m);
+    push(0, 0, 7, 0, b);
+    wait_issue(b, 400, "conflict");
+    measure_conflict(start, b, "shifted miss then conflict");
+
+    foreach (conflict_slots[s])
+      if (conflict_slots[s] == 0) $fatal(1, "no conflict measured from PRE slot %0d", s);
+    foreach (hit_slots[s]) if (hit_slots[s] == 0) $fatal(1, "no read measured from RD slot %0d", s);
+    $display("  hit from RD slot: %0d clocks to the first read-enable phase in every slot",
+             timing.tcl);
+  endtask
+
+  // write hits to row 5 of every group of index 0 keep bank 0 busy while a read waits for row 7
+  task automatic flood(int cycles, int read_id_bank, output int read_id);
+    int id;
+    int group;
+    group   = 0;
+    read_id = -1;
+    for (int i = 0; i < cycles; i++) begin
+      if (i == 60) push(0, read_id_bank, 7, 9, read_id);
+      if (wq_count < 40 && i % 2 == 0) begin
+        push(1, group, 5, i % 64, id);
+        group = (group + 1) % BankGroups;
+      end
+      step();
+      if (read_id >= 0 && issue_time.exists(read_id)) break;
+    end
+  endtask
+
+  task automatic test_flood();
+    int r;
+    int waited;
+
+    restart("row-hit flood, served through the conflict threshold");
+    for (int i = 0; i < 48; i++) begin
+      int id;
+      push(1, i % BankGroups, 5, i, id);
+    end
+    flood(3000, 0, r);
+    if (!issue_time.exists(r)) $fatal(1, "flood: read never issued");
+    waited = issue_cycle[r] - insert_cycle[r];
+    $display("  read waited %0d cycles (threshold %0d, age cap %0d)", waited,
+             policy.conflict_threshold, policy.age_cap);
+    if (waited < int'(policy.conflict_threshold) || waited >= int'(policy.age_cap))
+      $fatal(1, "flood: read not served through the conflict threshold");
+    drain(3000, "flood");
+
+    // the largest legal threshold, one cycle under the age cap, leaves the cap to decide
+    policy.conflict_threshold = policy.age_cap - 1;
+    restart("row-hit flood, served through the age cap");
+    for (int i = 0; i < 48; i++) begin
+      int id;
+      push(1, i % BankGroups, 5, i, id);
+    end
+    flood(3000, 0, r);
+    if (!issue_time.exists(r)) $fatal(1, "flood: read never issued");
+    waited = issue_cycle[r] - insert_cycle[r];
+    $display("  read waited %0d cycles (threshold %0d, age cap %0d)", waited,
+             policy.conflict_threshold, policy.age_cap);
+    if (waited < int'(policy.age_cap) - 1 || waited > int'(policy.age_cap) + 100)
+      $fatal(1, "flood: read not served through the age cap");
+    drain(3000, "flood");
+    policy.conflict_threshold = 12'd250;
+  endtask
+
+  // capture writes in row 10 of index 0 and an upload in row 20 of the same banks; both run
+  // through a PHY update, which leaves 48 writes and the oldest reads near the threshold. A full
+  // write queue stalls capture, and the stalled bursts stand for the records that the ingress
+  // FIFOs must hold, so the backlog is bounded at 64 bursts (16 records per stream).
+  task automatic test_case_a();
+    int capture_count;
+    int upload_count;
+    int backlog;
+    int worst_backlog;
+    int last_col_cycle;
+    int longest_gap;
+    int read_ids[$];
+    int worst;
+    restart("case A: reads reserving every capture bank");
+    capture_count = 0;
+    upload_count = 0;
+    backlog = 0;
+    worst_backlog = 0;
+    longest_gap = 0;
+    hold = 1'b1;
+    last_col_cycle = cycle + 144;
+    for (int i = 0; i < 8000; i++) begin
+      int id;
+      if (i == 144) hold = 1'b0;
+      if (i % 3 == 0) backlog++;
+      if (backlog > 0 && write_free() > 1) begin
+        push(1, capture_count % BankGroups, 10 + capture_count / 512,
+             (capture_count / BankGroups) % 64, id);
+        capture_count++;
+        backlog--;
+      end
+      if (backlog > worst_backlog) worst_backlog = backlog;
+      if (i % 16 == 0) begin
+        push(0, upload_count % BankGroups, 20 + upload_count / 512,
+             (upload_count / BankGroups) % 64, id);
+        read_ids.push_back(id);
+        upload_count++;
+      end
+      step();
+      if (col_issue_valid) last_col_cycle = cycle;
+      if (cycle - last_col_cycle > longest_gap) longest_gap = cycle - last_col_cycle;
+    end
+    drain(4000, "case A");
+    worst = 0;
+    foreach (read_ids[i]) begin
+      int waited;
+      waited = issue_cycle[read_ids[i]] - insert_cycle[read_ids[i]];
+      if (waited > worst) worst = waited;
+    end
+    $display("  longest bus gap %0d cycles, capture backlog up to %0d bursts, worst read wait %0d",
+             longest_gap, worst_backlog, worst);
+    if (longest_gap > 120) $fatal(1, "case A: the bus idled %0d cycles", longest_gap);
+    if (worst_backlog > 64) $fatal(1, "case A: capture backlog reached %0d bursts", worst_backlog);
+    if (worst >= int'(policy.age_cap)) $fatal(1, "case A: a read reached the age cap");
+  endtask
+
+  // writes keep the bus busy above the low watermark while one read to an open row ages
+  task automatic test_case_b();
+    int r;
+    int count;
+    int waited;
+    policy.age_cap = 12'd300;
+    policy.conflict_threshold = 12'd299;
+    restart("case B: urgent read behind a steady write stream");
+    open_row(9, 3);
+    for (int i = 0; i < 48; i++) begin
+      int id;
+      push(1, 16 + i % BankGroups, 1, i / BankGroups, id);
+    end
+    count = 48;
+    step(4);
+    push(0, 9, 3, 5, r);
+    for (int i = 0; i < 2000 && !issue_time.exists(r); i++) begin
+      int id;
+      if (wq_count < 40) begin
+        push(1, 16 + count % BankGroups, 1, (count / BankGroups) % 64, id);
+        count++;
+      end
+      step();
+    end
+    if (!issue_time.exists(r)) $fatal(1, "case B: urgent read never issued");
+    waited = issue_cycle[r] - insert_cycle[r];
+    $display("  read waited %0d cycles (age cap %0d)", waited, policy.age_cap);
+    if (waited > int'(policy.age_cap) + 40) $fatal(1, "case B: urgent read waited too long");
+    drain(3000, "case B");
+    policy.age_cap = 12'd900;
+    policy.conflict_threshold = 12'd250;
+  endtask
+
+  // an urgent refresh arrives while read hits stream to the refreshed index
+  task automatic test_postpone_limit(bit all);
+    int id;
+    int refreshes;
+    int group;
+    restart(all ? "postponement limit mid-burst, REFab" : "postponement limit mid-burst, REFsb");
+    for (int g = 0; g < BankGroups; g++) open_row(8 + g, 4);
+    refreshes = 0;
+    group = 0;
+    for (int i = 0; i < 1500; i++) begin
+      if (rq_count < 24) begin
+        push(0, 8 + group, 4, i % 64, id);
+        group = (group + 1) % BankGroups;
+      end
+      if (i == 200) request_refresh(all, 1, 1);
+      step();
+      if (ref_done_valid) refreshes++;
+    end
+    drain(3000, "postponement");
+    if (refreshes != 1) $fatal(1, "postponement: %0d refreshes done", refreshes);
+    $display("  refresh done under a stream of read hits");
+  endtask
+
+  task automatic test_random(int seed, int cycles);
+    int id;
+    int refresh_at;
+    restart($sformatf("random traffic, seed %0d", seed));
+    void'($urandom(seed));
+    refresh_at = 500;
+    for (int i = 0; i < cycles; i++) begin
+      int choice;
+      choice = $urandom % 100;
+      if (choice < 12 && write_free() > 4) begin
+        push(1, $urandom % NumBanks, $urandom % 3, $urandom % 64, id);
+      end else if (choice < 20 && rq_count < RqDepth - 2) begin
+        push(0, $urandom % NumBanks, $urandom % 3, $urandom % 64, id);
+      end
+      if (ref_valid && !ref_req.urgent && i == refresh_at - 200)
+        request_refresh(ref_req.all, ref_req.index, 1);
+      if (!ref_valid && i == refresh_at) begin
+        request_refresh(($urandom % 4) == 0, $urandom % BanksPerGroup, ($urandom % 2) == 0);
+        refresh_at = i + 300 + ($urandom % 600);
+      end
+      if (($urandom % 500) == 0) hold = 1'b1;
+      if (hold && ($urandom % 20) == 0) hold = 1'b0;
+      step();
+    end
+    hold = 1'b0;
+    drain(10000, "random");
+    if (ref_valid) begin
+      int waited;
+      waited = 0;
+      while (ref_valid) begin
+        step();
+        waited++;
+        if (waited > 3000) $fatal(1, "random: refresh request never served");
+      end
+    end
+    $display("  %0d column and %0d row commands, hit %0d miss %0d conflict %0d", col_count,
+             row_count, hit_events, miss_events, conflict_events);
+  endtask
+
+  task automatic test_hold_quiet();
+    int id;
+    restart("hold and quiet");
+    for (int i = 0; i < 20; i++) push(1, i % NumBanks, 2, i, id);
+    step(30);
+    hold = 1'b1;
+    step(2);
+    if (!quiet) $fatal(1, "quiet not reported two cycles after hold");
+    for (int i = 0; i < 50; i++) begin
+      step();
+      if (col_issue_valid || dfi_cmd != '0) $fatal(1, "command issued under hold");
+    end
+    hold = 1'b0;
+    drain(2000, "hold");
+  endtask
+
+  initial begin
+    timing = EphTimingDdr5_4800;
+    policy = '{
+        age_cap: 12'd900,
+        conflict_threshold: 12'd250,
+        wm_high: 7'd48,
+        wm_low: 7'd16,
+        batch_count: 6'd8,
+        batch_time: 16'd700,
+        refresh_limit: 4'd4,
+        refsb_enable: 1'b1,
+        idle_pd: 16'd1000,
+        idle_sr: 16'd20000,
+        phyupd_limit: 12'd512,
+        ctrlupd_interval: 16'd0
+    };
+    hold = 1'b0;
+    ref_valid = 1'b0;
+    ref_req = '0;
+    ref_pending_index = '0;
+    ref_urgent_index = '0;
+    next_seq = 0;
+    next_id = 0;
+    void'($urandom(32'h5eed_0001));
+
+    test_worked_example();
+    test_latency();
+    test_flood();
+    test_case_a();
+    test_case_b();
+    test_postpone_limit(0);
+    test_postpone_limit(1);
+    test_hold_quiet();
+    test_random(11, 20000);
+    test_random(23, 20000);
+
+    if (violations != 0) $fatal(1, "%0d violations", violations);
+    $display("PASS tb_eph_scheduler: %0d column commands, %0d row commands, 0 violations",
+             col_count, row_count);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $fatal(1, "timeout");
+  end
+
+endmodule
