@@ -1,0 +1,472 @@
+Architecture
+============
+
+Ephraim-DMC runs on one clock (``clk``, 600 MHz) with four DRAM clocks per
+cycle, and one active-low asynchronous reset released through
+``eph_reset_sync``. The top module ``eph_dmc`` instantiates eleven units.
+Every unit takes the configuration struct ``eph_cfg_t CFG`` from ``eph_pkg``
+and its request and response structs as type parameters, so the formal
+harnesses build the same RTL with 3 streams and small widths. The ports and
+the behaviour seen at them are specified in the interface document. This
+document describes how the block meets them.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Unit
+     - Module
+     - Contents
+   * - stream ingress
+     - ``eph_ingress``
+     - eight lanes, each a 64-record FIFO, order check, loss episode and
+       marker, holding register, merge bound
+   * - timestamp merger
+     - ``eph_merger``
+     - tree of 2-way merge nodes, one record per cycle
+   * - trace buffer manager
+     - ``eph_trace_buffer``
+     - pairing, circular addressing, trigger and post-trigger accounting,
+       capture tags, committed pointer
+   * - AXI4 host port
+     - ``eph_axi_port``
+     - handshakes, chunking, W line assembly, B and R ordering, error
+       responses, latency measurement
+   * - address map and queues
+     - ``eph_addr_map``, ``eph_write_queue``, ``eph_read_queue``
+     - XOR hashing, 64-entry write queue with its data buffer, 32-entry read
+       queue, row-hit bits, forwarding lookup
+   * - scheduler
+     - ``eph_scheduler``
+     - bank state table, ready stage, two select stages, issue, read and
+       write modes, reservations, age cap
+   * - timing engine
+     - ``eph_timing_engine``
+     - bank, bank-group and rank timers, four-ACT window, slot placement
+   * - refresh
+     - ``eph_refresh``
+     - refresh debt in rounds, REFsb and REFab choice, postpone and pull-in
+   * - init and PHY update
+     - ``eph_init_seq``
+     - init table player, DFI init, PHY and controller update handshakes,
+       quiesce
+   * - data path
+     - ``eph_data_path``
+     - write data alignment to tCWL, read enables at tCL, read tag FIFO,
+       32-slot return buffer
+   * - registers
+     - ``eph_regs``
+     - APB registers, LOAD_TIMING checks, command decode, status, counters,
+       interrupt
+
+Data flows from the streams through the ingress, the merger and the trace
+buffer manager into the write queue. AXI writes enter the same write queue.
+AXI reads are looked up in the write queue and then either copied from the
+write data buffer or placed in the read queue. The scheduler picks commands
+from both queues and from the refresh unit, places them through the timing
+engine and drives the DFI command outputs. The data path moves write lines
+from the write data buffer to the DFI and read data from the DFI into the
+return buffer, from which the AXI port sends R beats. The data path reports
+the last data phase of every write, which frees capture tags in the trace
+buffer manager.
+
+Capture path
+------------
+
+Ingress
+~~~~~~~
+
+Each lane writes accepted records into its 64 x 256 FIFO at up to one per
+cycle. The order check compares a record's timestamp with the lane's previous
+record and with the heartbeat registered in an earlier cycle. A lane in a
+loss episode keeps the first and last dropped timestamps, the count, and the
+OR of the dropped trigger flags. When the FIFO has 8 free slots it writes the
+marker, and a record arriving in that cycle goes into the one-record holding
+register, so the FIFO's single write port never sees two writes in a cycle.
+
+The lane presents a bound to the merger: the head timestamp when the FIFO
+holds a record, otherwise the latest heartbeat. The heartbeat is delayed by
+the record write latency, so the bound never passes a record still on its way
+into the FIFO. A pending marker caps the bound at the first dropped
+timestamp. ARM (``capture_flush``) empties the FIFO, the holding register and
+the episode, and keeps the heartbeat.
+
+Merger
+~~~~~~
+
+The merger is a tree of 2-way nodes, three levels for eight streams, with
+lower stream indices in the left subtree. Each node has a two-entry output
+buffer and moves at most one record per cycle. The left head leaves when the
+right side holds a head with an equal or larger timestamp, or the right side
+is empty and its bound is equal or larger. The right head leaves only when
+the left head is strictly larger, or the left side is empty and its bound is
+strictly larger. This is the order of a stable sort by (timestamp, stream
+index).
+
+A node whose output buffer is empty presents the minimum of its children's
+bounds and of any record it holds, registered before it reaches the parent.
+Bounds never decrease, so a bound one cycle old is still a valid lower bound,
+and registering it keeps each level to one 64-bit compare. The invariant is
+that no subtree's presented bound exceeds the timestamp of a record that can
+still leave it. A flush empties every node buffer and keeps the bounds.
+
+Trace buffer manager
+~~~~~~~~~~~~~~~~~~~~
+
+The manager counts records from ARM, pairs them into bursts and hands each
+burst to the write queue with its 512-bit line, burst address and a 6-bit
+capture tag (the burst's sequence number modulo 64). The address advances by
+one burst and wraps at ``base + size`` by compare and reload, without
+division. The trigger search, FORCE_TRIGGER latch and post-trigger count
+follow the interface document. At stop, a held single record is written as a
+half burst.
+
+Completions arrive in DFI order, which differs from tag order because the
+scheduler reorders writes. They are matched to bursts by tag, never by write
+queue entry, because an entry is freed when its data is read for the DFI and
+can hold another write by the time the last data phase leaves. A 64-bit bitmap, indexed by tag, records completed
+bursts, and the committed burst count advances over set bits from its current
+position, clearing each. A burst is handed to the queue only while its
+sequence number is less than 64 ahead of the committed count, so two bursts in
+flight never share a tag. ARM waits for every capture write of the previous
+capture, then clears the bitmap.
+
+Host path
+---------
+
+AXI port
+~~~~~~~~
+
+The port checks each AW and AR for the error cases, splits accepted bursts
+into chunks in beat order, and assembles W beats into 512-bit lines with a
+64-bit byte mask. Write chunks go to the write queue. B is queued when a
+burst's last chunk has been inserted and is sent in AW order. Each read
+chunk is given a return buffer slot in AR order before it is looked up, and R
+beats are sent from the slots in that order. Error bursts take the same B and
+R order paths with no queue access. Latency is measured from the AR handshake
+to the burst's first R valid.
+
+Write queue
+~~~~~~~~~~~
+
+The write queue has 64 entries. Each holds the burst address, decoded bank
+and row, byte mask, source (capture tag or AXI), row-hit bit, age, a pin
+count, and a line in the 64 x 512 write data buffer. Capture and AXI share
+one insert per cycle and alternate when both wait. An entry records, in its
+row of the age matrix, which entries are older. A write whose burst address
+matches an older unissued write is not pending until that write issues, so
+writes to one address issue in insert order. An entry is freed when its data
+has been read for the DFI and its pin count is zero.
+
+Read queue and forwarding
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read queue has 32 entries. At insert, each chunk is looked up in the
+write queue for the youngest unissued write to its burst address.
+
+* No match: the chunk enters the read queue, pending.
+* Full-mask match: the entry's pin count is incremented, the line is copied
+  from the write data buffer into the chunk's return slot, and the pin count
+  is decremented after the copy. The chunk never enters the read queue.
+* Partial match: the chunk enters the read queue blocked on that one entry
+  and is unblocked on that entry's column issue.
+
+Writes to one address issue in order, so a later write to the same address
+cannot extend the block. A blocked read counts neither as urgent nor as
+waiting when the scheduler chooses its mode. Two cases that fall on one
+clock edge are resolved as follows. A lookup in the cycle in which the matched
+write issues treats the write as issued: a partial match enters pending, and
+a full-mask match pins the entry on the same edge, so the entry is not freed.
+Several reads may pin one entry, which is why the pin is a count.
+
+Scheduling
+----------
+
+Rules
+~~~~~
+
+Each queue entry keeps a row-hit bit. When an ACT or PRE is issued, every
+entry of that bank updates its bit on the same edge, and an insert in that
+cycle sees the new state. The scheduler owns the bank state table. It issues
+at most one column command and one row command per cycle, in different
+slots, following FR-FCFS ("FR-FCFS Explained", section "FR-FCFS in one
+line"):
+
+1. Column commands go to row hits of the current mode's queue, oldest first.
+2. Row commands go to the oldest request whose ACT or PRE is legal. A PRE is
+   taken only when no request of the current mode hits the bank's open row.
+   Hits of the other mode do not hold a row open.
+3. A bank holds at most one reservation. A reserved bank takes no column
+   command for another row, and its holder's PRE and ACT are issued inside the
+   current phase while the other banks keep working.
+4. A request whose age reaches the age cap is urgent. It holds the
+   reservation of its bank ahead of any non-urgent request, and the oldest
+   urgent request of a bank holds it among urgent ones. Its PRE and ACT go
+   first among row commands.
+5. No ACT goes to a bank whose refresh has been requested, and column
+   candidates of a bank index whose refresh is urgent are masked from the
+   ready stage on.
+
+Row commands for the other mode's requests may be issued to banks that the
+current mode does not use, and to banks that the request holds.
+
+Modes and batches
+~~~~~~~~~~~~~~~~~
+
+Writes are batched between watermarks. The scheduler enters write mode when
+the write queue reaches ``wm_high``, when no read is waiting and writes are,
+or when an urgent write forces it. It returns to read mode when the write
+queue is at or below ``wm_low`` and a read batch is ready, when the write
+queue is empty, or when an urgent read forces it. A read batch is ready when
+``batch_count`` reads wait or the oldest waiting read has waited
+``batch_time`` cycles, counting only reads that are not blocked.
+
+Reads reserve banks only as one batch. The batch is taken when the write
+queue falls to ``wm_low`` with a batch ready, and only its reads that have
+passed the conflict threshold reserve their banks. The read phase then lasts
+until every read of the batch has issued. Writes that pass the conflict
+threshold during a read phase reserve their banks at once.
+
+The oldest urgent request that holds its bank decides the mode, and it does
+so only once its column command can be legal, decided on its bank state and
+its own bank's timers alone. In particular the
+write-to-read time is not part of that decision, because every WR restarts it
+and the read would never qualify while writes flow. Once an urgent read has
+forced read mode, no new WR is issued until the read has issued, so the
+write-to-read time runs out. The mode it decides, whether a switch or the current mode, is
+held until its column command has issued.
+
+Pipeline
+~~~~~~~~
+
+The scheduler is a ready stage, two select stages and the DFI output flops.
+A pick made from the ready stage of cycle ``c`` reaches the DFI in cycle
+``c + 3``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - ready
+     - For each pending entry: its next command (column on a hit, PRE on
+       another open row, ACT on a closed bank), and whether the timing
+       engine's readiness for its bank, bank group and the rank allows that
+       command in some slot of cycle ``c + 3``. The look-ahead equals the
+       depth, so a constraint that ends in slot 3 of a cycle is picked in
+       time to issue in that slot. Refresh masks are applied here.
+   * - select 1
+     - Masks entries whose bank has a command in select 2 or on the DFI
+       outputs, column candidates in the bank group of a column command in
+       flight, and entries that a reservation excludes. Age matrices reduce
+       each class (current-mode column, row command, urgent row command) to
+       its oldest candidate.
+   * - select 2
+     - Applies the mode, urgent and refresh priorities, picks one column
+       command and one row command, and asks the timing engine for the
+       earliest legal slot of each. This is the exact check: it uses the
+       exact timers and the bank state, so a pick made from stale readiness
+       becomes a bubble and its request stays queued. A PRE, PREab or REF
+       that meets the same cycle's column command to one of its banks also
+       becomes a bubble. The two commands and the NOP after each two-clock
+       command are then placed and registered onto the DFI outputs.
+
+The ready stage does not see the commands in the stages behind it. The masks
+in select 1 keep two commands for one bank out of the pipeline, and the exact
+check catches what the masks do not, such as a rank-level turnaround started
+by a command to another bank group.
+
+The worked example of the reference documents ("FR-FCFS Explained", section
+"A worked example") comes out as RD A, RD C, then PRE, ACT and RD for B, with
+the ACT for D issued before the PRE for B.
+
+Timing engine
+-------------
+
+Timers count DRAM clocks. Per bank they track ACT to ACT, ACT to column, ACT
+to PRE, column to PRE, PRE to ACT and refresh to ACT. Per bank group they
+track tCCD_L, tCCD_L_WR, tRRD_L and tWTR_L. For the rank they track tCCD_S,
+tRRD_S, tWTR_S, the read-to-write turnaround, tFAW (the last four ACT times)
+and tRFC. The engine reports readiness three cycles ahead and places each
+issued command in the earliest legal slot of the four, keeping the slot after
+a two-clock command free, across the cycle boundary too. The derived spacings
+and the reset timing set are listed in the interface document.
+
+Refresh
+-------
+
+Refresh is counted in rounds. A round is one REFsb to each of the four bank
+indices, in any order, or one REFab. The debt grows by one round every tREFI.
+The unit keeps a four-bit mask of the indices already refreshed in the
+current round. A REFsb goes only to an index outside the mask, and when the
+mask is full the round ends, the mask clears and the debt falls by one. A
+REFab is issued only while the mask is empty. This rule exists because the
+banks of one index share a refresh row counter in the device, which advances
+only once every index has had its REFsb.
+
+Under capture the unit issues REFsb only, to indices with no queued request
+(``index_busy``), because a REFab stops the whole bus. Capture stays in one
+bank index for about 6,100 clocks at the zero-loss rate, longer than tREFI,
+so the unit also pulls in the index that capture will enter next, which needs
+a postponement limit of at least 2. When the debt reaches ``refresh_limit``
+rounds, the indices still missing from the current round are requested
+urgent, and their banks are closed regardless of pending hits. With no
+traffic the unit pulls in whole rounds with REFab, down to minus the limit.
+The largest debt reached is ``REF_MAX_POSTPONE``.
+
+Init and PHY update
+-------------------
+
+The init player drives ``dfi_init_start`` after reset, then plays the init
+table on RUN_INIT exactly as written, with the scheduler held. On a PHY
+update request, the scheduler stops issuing at once, even in the middle of a
+write drain. The ack is raised when no command is in the pipeline and the
+last data phase has passed. Controller updates at ``ctrlupd_interval`` use
+the same quiesce. Refresh debt keeps growing during an update and is paid
+afterwards.
+
+Data path
+---------
+
+A WR issued in slot ``s`` of cycle ``c`` has its data on DRAM clocks
+``4c + s + tCWL`` onward for eight clocks, two or three DFI cycles. The line
+is read from the write data buffer (one cycle of latency) early enough and
+shifted into its phases. ``wr_done`` pulses in the cycle of the last data
+phase with the entry and capture tag. A RD raises read enables for eight
+phases from ``tCL`` after its slot and pushes its return slot onto a tag
+FIFO. Read data is reassembled into lines in RD order and written into the
+return buffer. The return buffer has one write port, and DFI read data has
+priority over forwarding copies.
+
+RAMs
+----
+
+Every RAM goes through ``eph_ram_1r1w`` (registered read, one write and one
+read port). The wrapper maps arrays over 4,096 bits onto the ASAP7
+fakeregfile macros, tiled in width. Arrays at or under 4,096 bits, such as
+queue fields, byte masks and the init table, are flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 16 40
+
+   * - Array
+     - Size
+     - Bits
+     - Mapping
+   * - ingress FIFO, one per stream
+     - 64 x 256
+     - 16,384
+     - 4 x fakeregfile_64x64, 32 for eight streams
+   * - write data buffer
+     - 64 x 512
+     - 32,768
+     - 8 x fakeregfile_64x64
+   * - read return buffer
+     - 32 x 512
+     - 16,384
+     - 12 x fakeregfile_32x46, 40 bits unused
+
+Budgets
+-------
+
+Timing
+~~~~~~
+
+The clock period is 1.667 ns. At the slow corner a 32-bit add takes about
+1.1 ns, so each stage holds about one such add plus its muxing. The paths to
+watch are the merge node (a 64-bit compare driving a 256-bit select, with
+bounds registered per level), the age-matrix pick over 64 entries, the
+row-hit update, the same-address match at insert and slot placement.
+
+Bandwidth
+~~~~~~~~~
+
+One burst occupies the data bus for 8 DRAM clocks (2 cycles), so the bus
+carries at most 0.5 bursts a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Load
+     - Bursts a cycle
+     - Bus share
+   * - capture, 2/3 record a cycle
+     - 1/3
+     - 66.7%
+   * - host reads, 64 bytes every 16 cycles
+     - 1/16
+     - 12.5%
+   * - read batch turnarounds, 48 idle clocks per batch of 8 reads
+     - \
+     - 9.4%
+   * - left for recovery after stalls
+     - about 0.057
+     - 11.4%
+
+A write-to-read turnaround idles the data bus for 46 clocks, because the RD
+follows the last WR by ``tCWL + 8 + tWTR_S`` (52 clocks) and its data starts
+tCL after it. A read-to-write turnaround idles it for 2. At one read every 16 cycles,
+``batch_count`` 8 makes a batch about every 128 cycles, which costs
+48 / 512 of the bus. A REFab under writes idles the bus for about 580 clocks
+(write to PRE 118, tRP 39, tRFC 384, tRCD 39), 12.4% of tREFI, so capture
+refreshes with REFsb to idle indices, whose cost is mostly hidden.
+
+Zero-loss test model
+~~~~~~~~~~~~~~~~~~~~
+
+The zero-loss test drives the following load, and the block is sized for it.
+
+* Each stream sends 1/12 record a cycle on average (2/3 in aggregate) in
+  bursts of 8 records on consecutive cycles, one burst every 96 cycles, with
+  a random phase per stream.
+* Each stream's timestamps lag the shared timebase by its own skew, fixed
+  for the run and drawn between 0 and 512 cycles, and its heartbeat follows
+  its own timestamps.
+* The host reads 64 bytes at a random address every 16 cycles.
+* Refresh runs in FGR mode with REFsb, and a PHY update of 128 cycles from
+  ack to the request's drop arrives every 5,000 cycles.
+
+While the scheduler is stalled, the merger stops, and every stream FIFO
+fills at 1/12 record a cycle. The stream with the largest skew already holds
+the records of the 512 cycles by which it leads the slowest heartbeat,
+512 / 12 = 42.7, so 43 records, plus up to one burst of 8. That leaves
+64 - 43 - 8 = 13 records, or 13 x 12 = 156 cycles.
+
+Ahead of the FIFOs, the trace buffer can hand bursts to the write queue until
+the tag window of 64 is full. When a stall begins just after the write queue
+has reached ``wm_high`` (48), the read phase in progress may first finish its
+batch (8 reads, 16 cycles) and the write-to-read turnaround (12 cycles), which
+adds 28 / 3 = 10 bursts. With up to 3 capture bursts issued and not yet
+complete, 61 tags are in flight, so 3 bursts (6 records) remain, worth 9
+cycles of capture.
+
+The capture path therefore absorbs 156 + 9 = 165 cycles in which no capture
+write issues. A PHY update adds about 14 cycles before the ack (the last read
+data returns tCL + 8 + 8 clocks after its RD) and about 13 after the request
+drops (three pipeline cycles and tCWL before the first write data). The
+longest PHY update the buffers cover is therefore 165 - 27 = 138 cycles from
+ack to the request's drop, and the test uses 128.
+
+After such a stall about 55 capture bursts and 10 reads are queued. At the
+spare rate of about 0.057 bursts a cycle they drain in about 1,150 cycles, so
+updates must be at least about 2,000 cycles apart. The test's 5,000 leaves
+room for a refresh round in between. The committed-pointer tag window can
+also stall the trace buffer while one old write waits, and that stall comes
+out of the same 165 cycles.
+
+Host read latency
+~~~~~~~~~~~~~~~~~
+
+A read that arrives in a write phase waits for a batch (about 128 cycles at
+the test's rate) and for the write queue to drain to ``wm_low``. A read
+accepted at the start of a PHY update waits about 165 cycles more, plus the
+drain of a full write queue (48 bursts at a net 1/6 burst a cycle, about 290
+cycles), about 600 cycles in all against the 1,024-cycle limit. A read that
+conflicts with a row that capture holds open is served through the conflict
+threshold (250 cycles), and the age cap (900 cycles) bounds the worst case.

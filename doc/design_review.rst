@@ -1,0 +1,206 @@
+Design review
+=============
+
+The architecture was reviewed before design work began. The reviewers had
+only the requirements and the plan, and reported only faults they could show
+with a failing case. Every finding was fixed in the architecture, and the
+fixes are part of the interface and architecture documents. Tests marked
+planned are written from the specification and had not been run when this
+table was last updated.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A host read to another row of a bank that capture holds open waits
+       for the age cap, then forces read mode while its PRE still waits for
+       write recovery, so writes stop for about 200 cycles and capture
+       overflows.
+     - high
+     - Only current-mode hits hold a row open. An aged other-mode request
+       reserves its bank and gets its PRE and ACT in the current phase. An
+       urgent request switches mode only once its column command can be
+       legal.
+     - zero_loss, starvation (planned)
+   * - R2
+     - A write phase entered with no read waiting ends at the first read, so
+       every 46-clock turnaround carries one read and the spare bus is
+       exceeded.
+     - high
+     - Read mode starts only when a read batch is ready (batch count or batch
+       time).
+     - zero_loss, utilization (planned)
+   * - R3
+     - A capture write held at a busy bank while 64 younger writes complete
+       lets tag T+64 set bit T, and old completions after a re-ARM set bits
+       of the new capture, so the committed pointer passes unwritten data.
+     - high
+     - A burst is handed over only while it is under 64 ahead of the
+       committed one. ARM waits for the previous capture's writes and clears
+       the bitmap.
+     - full_capture, rearm (planned); ordering model (run, passes, and finds
+       both cases with the fix removed)
+   * - R4
+     - Normal-mode tREFI and tRFC with REFsb are illegal in DDR5, which
+       allows REFsb only in FGR mode.
+     - high
+     - FGR timing set, a refresh mode field, LOAD_TIMING refuses REFsb in
+       normal mode, tCCD_L_WR added.
+     - apb_errors, random_traffic, refresh_limit_midburst (planned)
+   * - R5
+     - An urgent PREab and a RD to an open bank are picked in one cycle and
+       both pass the check against the old state, so the RD meets a closed
+       bank.
+     - high
+     - The issue check compares the row command with the same cycle's column
+       command and bubbles the PRE, PREab or REF. Column candidates of an
+       urgent refresh are masked from the ready stage on.
+     - refresh_limit_midburst (planned); pipeline model (run, passes, and
+       finds the case with the fix removed)
+   * - R6
+     - Under a burst against a half-rate drain, every freed slot goes to a
+       new marker, so about 36 markers replace one and half the keepable
+       records are lost.
+     - medium
+     - One episode until 8 slots are free, one marker per episode, and a
+       holding register for the record that arrives with the marker.
+     - overflow_marker (planned)
+   * - R7
+     - Readiness for the next cycle plus two select stages issues a
+       conflict's ACT one cycle late, so the conflict measures 120 to 126
+       clocks instead of 118.
+     - high
+     - The ready stage looks ahead by the ready-to-issue depth, and the
+       exact check with a bubble stays at issue.
+     - hit_conflict_latency (planned)
+   * - R8
+     - A REFab under writes idles the bus for 580 to 900 clocks, which eats
+       the FIFO margin at 512-cycle skew and delays a read by about 890
+       cycles.
+     - high
+     - REFsb only to idle indices under capture, pull-in of the next index,
+       postponement limit at least 2, age cap at most about 900, and a
+       stated longest PHY update.
+     - zero_loss (planned)
+   * - R9
+     - The merger's empty-node bound chained three 64-bit compares in one
+       cycle, about 4 ns against 1.667 ns.
+     - medium
+     - Each node registers the bound it presents.
+     - merger formal proof, synthesis timing of the merger (planned)
+   * - R10
+     - RD A in slot 0 and ACT D in slot 1 collide, because ACT, RD, WR, MRR
+       and MRW take two CA clocks.
+     - high
+     - Slot placement keeps the slot after a two-clock command free, across
+       the cycle boundary too.
+     - worked_example, PHY model check in every test (planned)
+   * - R11
+     - A record with flags 0xA501 was stored as 0x0301 because controller
+       fields overwrote flag bits.
+     - medium
+     - Records are stored bit for bit. Markers use source 0xFFFF and carry
+       the stream index in their payload.
+     - flags_bit_exact (planned)
+   * - R12
+     - A read blocked until no write to its line remains stays blocked when
+       a second write arrives, reaches the age cap and locks the scheduler.
+     - high
+     - The read is blocked on the one youngest matching write found at
+       lookup. A blocked read is neither urgent nor waiting for mode choice.
+     - partial_write_order (planned); ordering model (run, passes, and finds
+       the hang with the fix removed)
+
+Second review
+-------------
+
+A second review worked cases through the fixed plan. Each of its six cases
+held, and each was fixed.
+
+S1. After a PHY update 48 writes are queued, so read mode is barred until
+the queue drains to the low watermark. Host reads pass the conflict
+threshold every 16 cycles, and each one reserves its bank in turn, until all
+eight capture banks refuse writes. The bus idles for about 540 cycles and
+capture overflows. Reads now reserve banks only as one batch, taken at the
+low watermark, and the read phase then lasts until that batch has been
+served. Covered by zero_loss. The pipeline model includes the fix but is too
+small to show the failing case.
+
+S2. Under capture, REFsb went repeatedly to some bank indices before others
+had theirs. The banks of one index share a refresh row counter that advances
+only after every index has had a REFsb, so those refreshes were wasted.
+REFsb is now issued in rounds with each index once a round, REFab only
+between rounds, and postponement and pull-in move whole rounds. The device
+model checks the rule in every test.
+
+S3. Every WR restarts the 52-clock write-to-read time, so an urgent read
+whose switch waited for its column command to become legal could wait for
+ever while writes kept the bus busy. The switch is now decided on the read's
+bank state and bank timers alone, and writes are then held until the
+write-to-read time has passed and the read has issued. Covered by
+starvation. The pipeline model includes the fix but is too small to show the
+failing case.
+
+S4. The trigger flag of a dropped record was lost with the record. The loss
+marker's flags bit 0 is now the OR of the dropped records' flags bit 0, and
+the trace buffer manager triggers on the marker. Covered by overflow_marker.
+
+S5. Records left in the FIFOs, holding registers, pending markers and merge
+nodes from one capture entered the next. ARM now flushes all of them and
+keeps the heartbeat bounds, so a capture contains only records that arrive
+after ARM. Covered by rearm.
+
+S6. A 33-bit pointer read as two 32-bit words during capture could be torn
+between the two reads. Reading a ``_LO`` word now latches its ``_HI`` word.
+Covered by host_upload.
+
+Model findings
+--------------
+
+Writing and running the protocol models raised three more cases, each fixed
+in the specification before RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - A read looked up in the same cycle as the WR of its matching partial
+       write is blocked on an entry that has already issued and waits for
+       ever. With a full-mask match the pin arrives for an entry freed on
+       that edge.
+     - high
+     - A lookup treats a write issuing in the same cycle as issued, and a
+       pin on that edge keeps the entry.
+     - ordering model (run); lookup_meets_issue (planned)
+   * - M2
+     - Two reads forward from one full-mask write. With a single pin bit the
+       first copy unpins the entry, which is freed and reused before the
+       second copy.
+     - high
+     - The pin is a count, and the entry is freed when it returns to zero.
+     - ordering model (run); forward_pin_count (planned)
+   * - M3
+     - An urgent write and an urgent read to two rows of one bank take turns
+       precharging each other's row, and the mode flips every cycle, so
+       neither issues. In a second case a younger urgent write switches away
+       from read mode just as an older urgent read is about to issue.
+     - high
+     - A bank holds one reservation, the oldest urgent request first. The
+       oldest urgent request decides the mode, which is held until its
+       column command has issued.
+     - pipeline model (run); urgent_pair_one_bank (planned)

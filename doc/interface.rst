@@ -1,0 +1,1094 @@
+Interface specification
+=======================
+
+Ephraim-DMC (``eph_dmc``) is a capture-memory controller for one 32-bit
+DDR5-4800 subchannel. Eight probe streams are merged by timestamp into a
+circular trace buffer in DRAM, and a host reads the buffer over AXI4 while
+capture runs. Firmware controls the block through APB registers. The DRAM side
+ends at a DFI-style interface with four command slots per controller cycle.
+
+Everything in this document is seen at the ports of ``eph_dmc`` and is what
+the reference model and the tests check. Where two requests can meet on one
+address or resource, the outcome is stated, or the order is stated to be free.
+
+Clock, reset and conventions
+----------------------------
+
+The block has one clock, ``clk`` (600 MHz, 1.667 ns), which is a quarter of
+the 2,400 MHz DRAM clock. Streams, AXI and APB are synchronous to ``clk``.
+A controller cycle is one ``clk`` period. A DRAM clock is a quarter of it.
+
+All timing values in this document and in the registers are in DRAM clocks
+unless they are given in cycles. Byte addresses are 33 bits wide (8 GiB). A
+burst address is a byte address divided by 64, and a line is the 64 bytes
+(512 bits) of one BL16 burst. Bit and byte order is little-endian throughout.
+
+Top-level ports
+---------------
+
+Compile-time sizes come from ``CFG`` (``eph_cfg_t``). The values below are
+those of ``EphCfgDefault``.
+
+.. list-table:: Clock, reset, interrupt and streams
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - controller clock, rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, released through a synchronizer
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+   * - ``stream_valid``
+     - in
+     - 8
+     - stream ``n`` presents a record in this cycle
+   * - ``stream_record``
+     - in
+     - 8 x 256
+     - record (``eph_record_t``), sampled when valid
+   * - ``stream_heartbeat``
+     - in
+     - 8 x 64
+     - per-cycle promise that no later record of the stream has a lower
+       timestamp, sampled every cycle
+
+.. list-table:: AXI4 subordinate (256-bit data, 4-bit ID)
+   :header-rows: 1
+   :widths: 30 6 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``s_axi_aw{valid,ready}``
+     - in/out
+     - 1
+     - write address handshake
+   * - ``s_axi_aw{id,addr,len,size,burst}``
+     - in
+     - 4, 33, 8, 3, 2
+     - write burst attributes
+   * - ``s_axi_w{valid,ready}``
+     - in/out
+     - 1
+     - write data handshake
+   * - ``s_axi_w{data,strb,last}``
+     - in
+     - 256, 32, 1
+     - write beat
+   * - ``s_axi_b{valid,ready}``
+     - out/in
+     - 1
+     - write response handshake
+   * - ``s_axi_b{id,resp}``
+     - out
+     - 4, 2
+     - write response
+   * - ``s_axi_ar{valid,ready}``
+     - in/out
+     - 1
+     - read address handshake
+   * - ``s_axi_ar{id,addr,len,size,burst}``
+     - in
+     - 4, 33, 8, 3, 2
+     - read burst attributes
+   * - ``s_axi_r{valid,ready}``
+     - out/in
+     - 1
+     - read data handshake
+   * - ``s_axi_r{id,data,resp,last}``
+     - out
+     - 4, 256, 2, 1
+     - read beat
+
+.. list-table:: APB
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB control
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte offset of a 32-bit register, bits [1:0] ignored
+   * - ``apb_pwdata``, ``apb_prdata``
+     - in/out
+     - 32
+     - write and read data
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1
+     - completion and error
+
+.. list-table:: DFI, four phases per cycle, phase 0 earliest
+   :header-rows: 1
+   :widths: 24 6 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``dfi_cmd``
+     - out
+     - 4 x 4
+     - decoded command per slot (``eph_cmd_e``)
+   * - ``dfi_bg``, ``dfi_bank``
+     - out
+     - 4 x 3, 4 x 2
+     - bank group and bank per slot
+   * - ``dfi_addr``
+     - out
+     - 4 x 18
+     - row, column, MR address and operand, or MPC opcode
+   * - ``dfi_wrdata_en``
+     - out
+     - 4
+     - write data phase enable
+   * - ``dfi_wrdata``
+     - out
+     - 4 x 64
+     - two 32-bit beats per phase
+   * - ``dfi_wrdata_mask``
+     - out
+     - 4 x 8
+     - byte mask, 1 means the byte is not written
+   * - ``dfi_rddata_en``
+     - out
+     - 4
+     - read data phase enable
+   * - ``dfi_rddata_valid``
+     - in
+     - 4
+     - read data phase valid
+   * - ``dfi_rddata``
+     - in
+     - 4 x 64
+     - two 32-bit beats per phase
+   * - ``dfi_ctrlupd_req``, ``dfi_ctrlupd_ack``
+     - out, in
+     - 1
+     - controller-initiated update
+   * - ``dfi_phyupd_req``, ``dfi_phyupd_ack``
+     - in, out
+     - 1
+     - PHY-initiated update
+   * - ``dfi_init_start``, ``dfi_init_complete``
+     - out, in
+     - 1
+     - PHY initialization
+
+Streams
+~~~~~~~
+
+A stream has no ready. A record presented with ``stream_valid`` high is taken
+in that cycle or dropped and counted (see `Capture`_). The heartbeat is
+sampled every cycle whether or not a record is valid. A heartbeat lower than
+the stream's previous one is ignored. A record whose timestamp is lower than
+the stream's previous record, or lower than a heartbeat sampled in an earlier
+cycle, is an order error: it is dropped, ``ORDER_ERRORS`` counts it, its bit
+in ``ORDER_STREAMS`` is set and ``IRQ_ORDER_ERROR`` is raised.
+
+APB
+~~~
+
+Every access has zero wait states, so ``apb_pready`` is high in every access
+phase (``psel`` and ``penable`` high). ``apb_prdata`` and ``apb_pslverr`` are
+valid in the access phase. A write takes effect on the clock edge that ends
+the access phase. A read returns the register value from before that edge.
+
+AXI handshakes
+~~~~~~~~~~~~~~
+
+Every channel follows the AXI4 valid and ready rules. The port accepts up to
+16 write bursts that have not had their B, and up to 32 read bursts that have
+not returned their last R beat. ``s_axi_awready`` and ``s_axi_arready`` are
+low while these limits are reached. W beats are accepted only for write bursts
+whose AW has been accepted, in AW order, so ``s_axi_wready`` can be low while
+no AW is pending. ``s_axi_rvalid`` and ``s_axi_bvalid`` stay high with their
+payload unchanged until the handshake. Ready signals may depend on valid
+signals of the same cycle.
+
+DFI commands
+------------
+
+Slot ``p`` of controller cycle ``c`` is DRAM clock ``4c + p``. The command
+outputs come straight from flops. Every slot carries one ``eph_cmd_e`` code,
+NOP when idle.
+
+.. list-table:: Command fields
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Command
+     - Fields
+   * - ACT
+     - ``dfi_bg``, ``dfi_bank``, row in ``dfi_addr[15:0]``
+   * - RD, WR
+     - ``dfi_bg``, ``dfi_bank``, column ``{b[8:3], 4'b0}`` in
+       ``dfi_addr[9:0]``, where ``b`` is the burst address
+   * - PRE
+     - ``dfi_bg``, ``dfi_bank``
+   * - PREab, REFab
+     - ``dfi_bg`` and ``dfi_bank`` zero
+   * - REFsb
+     - bank index on ``dfi_bank``, ``dfi_bg`` zero
+   * - MRW
+     - MR address in ``dfi_addr[15:8]``, operand in ``dfi_addr[7:0]``
+   * - MRR
+     - MR address in ``dfi_addr[15:8]``
+   * - MPC
+     - opcode in ``dfi_addr[7:0]``
+   * - PDE, PDX, SRE, SRX
+     - no fields
+
+ACT, RD, WR, MRR and MRW take two CA clocks, so the slot after each of them
+carries NOP. After slot 3 this is slot 0 of the next cycle. At most one column
+command (RD or WR) and one row command (ACT, PRE, PREab, REFab, REFsb) are
+issued in one cycle, and they take different slots.
+
+Write data
+~~~~~~~~~~
+
+A WR in slot ``s`` of cycle ``c`` puts its data on DRAM clocks
+``t = 4c + s + tCWL + k`` for ``k = 0..7``. In cycle ``t / 4`` (integer
+division), phase ``t % 4`` carries:
+
+* ``dfi_wrdata_en[t % 4] = 1``,
+* ``dfi_wrdata[t % 4] =`` line bits ``[64k+63:64k]``, with beat ``2k`` in the
+  low 32 bits and beat ``2k+1`` in the high 32 bits,
+* ``dfi_wrdata_mask[t % 4][j] = 1`` when byte ``8k + j`` of the line is not
+  written.
+
+A burst therefore spans two or three cycles. Phases without write data have
+the enable low, and their data and mask are don't-care.
+
+Read data
+~~~~~~~~~
+
+A RD in slot ``s`` of cycle ``c`` raises ``dfi_rddata_en`` on DRAM clocks
+``4c + s + tCL + k`` for ``k = 0..7``, in the same cycle and phase arithmetic
+as write data. The PHY returns ``dfi_rddata_valid`` and ``dfi_rddata`` a fixed
+number of DRAM clocks later on the matching phases. The testbench PHY uses 8,
+as a parameter of its own. The controller relies only on order: the ``n``-th
+valid phase since reset carries bits ``[64k+63:64k]`` of a burst with
+``k = n mod 8``, and bursts come back in RD issue order.
+
+Timing set and latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+The reset timing set (``EphTimingDdr5_4800``) is DDR5-4800B (40-39-39) in
+fine-granularity refresh (FGR) mode for a 16 Gb x8 device at 0.4167 ns.
+
+.. list-table:: Reset timing set, DRAM clocks
+   :header-rows: 1
+
+   * - tCL
+     - tCWL
+     - tRCD
+     - tRP
+     - tRAS
+     - tRC
+     - tRRD_S
+     - tRRD_L
+     - tCCD_S
+     - tCCD_L
+     - tCCD_L_WR
+     - tFAW
+   * - 40
+     - 38
+     - 39
+     - 39
+     - 77
+     - 116
+     - 8
+     - 12
+     - 8
+     - 12
+     - 48
+     - 32
+
+.. list-table::
+   :header-rows: 1
+
+   * - tWR
+     - tWTR_S
+     - tWTR_L
+     - tRTP
+     - tRFC
+     - tRFCsb
+     - tREFI
+     - tREFSBRD
+     - tXP
+     - tXS
+     - FGR
+   * - 72
+     - 6
+     - 24
+     - 18
+     - 384
+     - 312
+     - 4680
+     - 72
+     - 18
+     - 408
+     - 1
+
+In FGR mode tRFC is the REFab time (tRFC2) and tREFI is the FGR interval. In
+normal mode the same device needs tRFC 708 and tREFI 9360, and REFsb is not
+allowed. The controller derives these spacings:
+
+.. list-table:: Derived spacings
+   :header-rows: 1
+   :widths: 40 60
+
+   * - From, to
+     - Spacing
+   * - RD to WR, any bank
+     - tCL - tCWL + 10
+   * - WR to RD, same bank group
+     - tCWL + 8 + tWTR_L
+   * - WR to RD, other bank group
+     - tCWL + 8 + tWTR_S
+   * - WR to PRE, same bank
+     - tCWL + 8 + tWR
+   * - RD to PRE, same bank
+     - tRTP
+   * - WR to WR, same bank group
+     - tCCD_L_WR
+   * - REFsb
+     - counts as an ACT for tRRD and tFAW
+
+Every command is placed in the earliest legal slot, so no constraint is
+rounded up to a controller cycle. With the reset set, an isolated read hit
+measures exactly 40 DRAM clocks (tCL) from the RD slot to the first
+``dfi_rddata_en`` phase, and an isolated read conflict exactly 118
+(tRP + tRCD + tCL) from the PRE slot, whichever slot the first command takes.
+That is 16.7 ns and 49.2 ns. The reference figure of 48.7 ns for the conflict
+("FR-FCFS Explained", section "The problem a scheduler solves") uses the
+unrounded 16 ns for tRCD and tRP.
+
+Records and loss markers
+------------------------
+
+A record (``eph_record_t``) is 32 bytes and is stored bit for bit as it
+arrived.
+
+.. list-table:: Record
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0 to 7
+     - ``ts``
+     - timestamp, from the analyzer's shared 64-bit timebase
+   * - 8 to 9
+     - ``source``
+     - probe source, 0xFFFF reserved for loss markers
+   * - 10 to 11
+     - ``flags``
+     - bit 0 is the trigger flag, the other bits belong to the probe
+   * - 12 to 31
+     - ``payload``
+     - 160 bits
+
+A loss marker is a record written by the block in place of the records a
+stream dropped on overflow. Its source is 0xFFFF, its timestamp is the first
+dropped timestamp, its flags bit 0 is the OR of flags bit 0 of every record
+dropped in the episode, and its other flag bits are 0. Its payload is
+``eph_loss_payload_t``:
+
+.. list-table:: Loss marker payload
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Payload bits
+     - Field
+     - Meaning
+   * - 63:0
+     - ``first_ts``
+     - timestamp of the first dropped record
+   * - 127:64
+     - ``last_ts``
+     - timestamp of the last dropped record
+   * - 151:128
+     - ``count``
+     - records dropped, saturating at 2^24 - 1
+   * - 157:152
+     - ``stream``
+     - stream index
+   * - 159:158
+     - reserved
+     - 0
+
+Capture
+-------
+
+Ingress and loss
+~~~~~~~~~~~~~~~~
+
+Each stream has a 64-record FIFO. While capture is enabled, a valid record
+that passes the order check enters its FIFO. When the FIFO is full, the
+record is dropped and a loss episode starts. Every record that arrives during
+the episode is dropped into it, even if slots free up, and the episode lasts
+until the FIFO has 8 free slots. The marker for the episode is then written
+into the FIFO, and a record arriving in that same cycle is kept in a
+one-record holding register and enters the FIFO behind the marker. So a
+stream's stored sequence is its accepted records in arrival order with one
+marker in place of each episode. Dropped records are counted in
+``LOSS_STREAM(n)`` and ``LOSS_TOTAL``, ``STATE.LOSS`` is set and
+``IRQ_LOSS`` is raised in the cycle the episode starts.
+
+A marker is ordered by its timestamp like any record. While a marker is
+pending, the stream's merge bound is held at the first dropped timestamp.
+
+Records are discarded uncounted while capture is not enabled. Capture is
+enabled from the cycle after an accepted ARM until capture stops.
+
+Merge order
+~~~~~~~~~~~
+
+The stored record sequence is the stable sort of the stored records of all
+streams by (timestamp, stream index). A record leaves the merger only once
+every other stream's head or heartbeat is at least as large, so a record is
+held until all streams' heartbeats have passed it. The merger tolerates up to
+512 cycles of skew between streams within the buffering budget stated in the
+architecture document.
+
+Buffer layout
+~~~~~~~~~~~~~
+
+The trace buffer is ``size`` bursts from burst address ``base``. Record
+``i``, counted from 0 at ARM, is stored at byte address
+
+.. code-block:: text
+
+   64 * base + (32 * i) mod (64 * size)
+
+Records ``2j`` and ``2j+1`` share one burst, the even one in bytes 0 to 31.
+A final odd record at stop is written as a half burst with only its 32 bytes
+enabled.
+
+Capture states
+~~~~~~~~~~~~~~
+
+.. list-table:: Capture states (``STATE[2:0]``)
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - State
+     - Code
+     - Meaning
+   * - Idle
+     - 0
+     - after reset, nothing captured
+   * - Armed
+     - 1
+     - capturing, no trigger record yet
+   * - Triggered
+     - 2
+     - trigger record stored, storing the post-trigger records
+   * - Stopping
+     - 3
+     - capture stopped, capture writes still in flight
+   * - Done
+     - 4
+     - every capture write has left the DFI
+
+An accepted ARM moves Idle or Done to Armed. The trigger record moves Armed
+to Triggered. Capture stops when exactly ``post_count`` records have been
+stored after the trigger record, and the state moves to Stopping, then to
+Done when the last capture write's data has left the DFI. DISARM in Armed or
+Triggered stops capture in the same way and also ends in Done.
+``IRQ_TRIGGER`` is raised with the trigger and ``IRQ_CAPTURE_DONE`` on entry
+to Done.
+
+ARM
+~~~
+
+ARM is accepted only when all of these hold:
+
+* the capture state is Idle or Done and init is not running,
+* LOAD_TIMING has been applied (``STATE.TIMING_LOADED``),
+* init is done (``STATE.INIT_DONE``),
+* no capture write of the previous capture is in flight,
+* ``pre_count + 1 + post_count <= 2 * size``.
+
+An accepted ARM flushes the stream FIFOs, the holding registers, pending loss
+episodes and the records inside the merger. Heartbeat bounds are kept. A
+capture therefore contains only records that arrive at the ports from the
+cycle after the ARM write. ARM also clears the record count, the committed
+and oldest pointers, ``STATE.LOSS``, ``STATE.TRIGGER_SEEN`` and the trigger
+address.
+
+Trigger
+~~~~~~~
+
+The trigger record is the first record with index at least ``pre_count``
+whose flags bit 0 is set. A loss marker with flags bit 0 set triggers like any
+record. After an accepted FORCE_TRIGGER, the first record with index at least
+``pre_count`` that arrives after the command is the trigger record, if no
+flagged record comes first. FORCE_TRIGGER is refused unless the state is
+Armed. A flag on a record with index below ``pre_count`` is stored and
+ignored for triggering.
+
+Pointers
+~~~~~~~~
+
+Pointers are 33-bit byte addresses of records, computed from the layout
+above.
+
+.. list-table:: Capture pointers
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Pointer
+     - Value
+   * - trigger
+     - address of the trigger record, valid when ``STATE.TRIGGER_SEEN``
+   * - record count
+     - ``H``, the number of records handed to the write queue since ARM
+   * - oldest
+     - address of record ``max(0, H - 2 * size)``
+   * - commit
+     - address of record ``C``, where ``C`` counts the records in the longest
+       prefix of capture bursts whose last write data phase has left the DFI
+
+Capture writes complete out of order, so ``C`` can lag ``H`` while one old
+burst waits. Capture hands a burst to the write queue only while it is fewer
+than 64 bursts ahead of the committed burst. After capture stops and every
+capture write has completed, commit equals the address of record ``H``.
+Records between oldest and commit can be read by the host and contain exactly
+what was captured.
+
+Host port
+---------
+
+Address map
+~~~~~~~~~~~
+
+The burst address ``b`` is byte address ``[32:6]``.
+
+.. list-table:: Address decode
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Field
+     - Bits of ``b``
+     - Note
+   * - bank group
+     - ``b[2:0]``
+     - XOR hashed
+   * - column
+     - ``b[8:3]``
+     - 64 bursts per 4 KiB row
+   * - bank
+     - ``b[10:9]``
+     - XOR hashed
+   * - row
+     - ``b[26:11]``
+     - 16 bits
+
+Then bank group bit ``i`` is XORed with ``parity(row & HASH_BGi)`` and bank
+bit ``i`` with ``parity(row & HASH_BAi)``. The bank id is ``{bank, bg}``, so
+the eight banks of bank index ``k`` are ids ``8k`` to ``8k+7``. The masks
+reset to zero. Consecutive bursts rotate over the eight bank groups.
+
+Bursts and chunks
+~~~~~~~~~~~~~~~~~
+
+INCR and WRAP bursts with ``AxSIZE = 5`` (32 bytes a beat) are served. Beat
+addresses follow AXI. A burst is split into chunks in beat order. A chunk is
+a run of consecutive beats within one line, so it is a full line or, at an
+odd 32-byte start or end and at the wrap point of a WRAP burst, half a line.
+A write chunk's byte mask comes from WSTRB. A write chunk is full when all 64
+bytes are enabled, and partial otherwise. Chunks of a burst enter the queues
+in order, and bursts in acceptance order.
+
+Bursts that cross a 4 KiB boundary are outside AXI, but they are served like
+any other burst.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+.. list-table:: AXI errors
+   :header-rows: 1
+   :widths: 64 16
+
+   * - Case
+     - Response
+   * - AxBURST FIXED
+     - SLVERR
+   * - AxSIZE other than 5
+     - SLVERR
+   * - WRAP with AxLEN other than 1, 3, 7 or 15
+     - SLVERR
+   * - WRAP whose start is not a multiple of 32 bytes
+     - SLVERR
+   * - any request accepted while ``STATE.INIT_DONE`` is low
+     - SLVERR
+   * - last byte of the burst beyond byte 2^33 - 1
+     - DECERR
+
+The first matching row of the table gives the response. An error burst makes
+no DRAM access. All its W beats are accepted and one B carries the response.
+An error read returns ``AxLEN + 1`` beats with that response and zero data.
+Error responses keep the order rules below.
+
+Ordering
+~~~~~~~~
+
+R data returns in AR acceptance order across all IDs, and B in AW acceptance
+order across all IDs. This is a legal subset of AXI ordering and includes
+same-ID order. B is sent once the burst's last chunk has entered the write
+queue. R beats of one burst are not interleaved with another burst.
+
+.. list-table:: Requests meeting on one address or resource
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - host read after a write's B
+     - the read returns that write's bytes or a later write's. A read whose
+       AR is accepted after the B of a write to its bytes never returns
+       older data.
+   * - host read and a queued write to its line
+     - if the youngest unissued write to the line has a full mask, the read
+       is served from the write data buffer. If it is partial, the read waits
+       for that one write to issue and then reads DRAM. A later write to the
+       line does not extend the wait.
+   * - read and write outstanding together on one address
+     - the order is free. Each byte of the read holds its value from before
+       or after the write.
+   * - two writes to one line
+     - DRAM receives them in write queue insert order, which for two AXI
+       writes is AW order. Bytes of the later write win where both wrote.
+   * - capture write and host write to one line
+     - insert order decides, as for two writes. When both sources wait to
+       insert in one cycle they alternate, so neither waits more than one
+       insert.
+   * - same-ID requests
+     - kept in order by the global order above.
+   * - refresh and a column command on one bank
+     - the column command issues and the refresh's PRE, PREab or REF waits.
+       No ACT goes to a bank whose refresh has been requested.
+   * - ARM with capture writes in flight
+     - refused with ``EPH_ERR_LOCKED``. ARM is accepted once they have left
+       the DFI.
+   * - trigger flag on a dropped record
+     - the loss marker of the episode carries it in flags bit 0, and the
+       marker can be the trigger record.
+   * - host writes into the trace buffer during capture
+     - allowed and ordered with capture writes by insert order. The stored
+       image is then no longer the captured records.
+
+Two cases at the queue boundary are defined so that the outcome above holds
+in every cycle. A read looked up in the same cycle as the WR of the write it
+matches treats that write as issued, so the read is not left waiting on it.
+A write queue entry pinned by one or more forwarding reads is freed only
+after every copy from it has been made.
+
+Registers
+---------
+
+Registers are 32 bits at the offsets of ``sw/include/eph_dmc_regs.h``.
+Access types are RO read-only (writes are ignored), RW read-write, WO
+write-only (reads return 0), W1C write one to clear, and staging (read-write
+while unlocked).
+
+An access completes with PSLVERR in exactly these cases, and then changes
+nothing except CMD_ERROR where stated:
+
+* an unmapped offset, read or write (a read returns 0),
+* a write to a staging register or the init table while they are locked,
+* a CMD write with zero or several bits set (CMD_ERROR is written),
+* a CMD write whose command is refused (CMD_ERROR is written).
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 8 12 52
+
+   * - Offset
+     - Register
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x45504831
+     - ``"EPH1"``
+   * - 0x004
+     - CMD
+     - WO
+     - 0
+     - one command bit: LOAD_TIMING [0], RUN_INIT [1], ARM [2], DISARM [3],
+       FORCE_TRIGGER [4]
+   * - 0x008
+     - STATE
+     - RO
+     - 0
+     - capture state [2:0], INIT_DONE [3], INIT_BUSY [4], TIMING_LOADED [5],
+       LOSS [6], ORDER_ERROR [7], WRITES_BUSY [8], PHY_READY [9],
+       TRIGGER_SEEN [10]
+   * - 0x00C
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - TRIGGER [0], CAPTURE_DONE [1], LOSS [2], ORDER_ERROR [3],
+       INIT_DONE [4], UPDATE_TIMEOUT [5]
+   * - 0x010
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x014
+     - CMD_ERROR
+     - RO
+     - 0
+     - code of the last refused command [3:0]
+   * - 0x018
+     - COUNTER_CLEAR
+     - WO
+     - 0
+     - writing 1 to bit 0 clears every counter
+
+``STATE`` bits: INIT_DONE is set when the init table has been played and
+cleared when RUN_INIT starts. INIT_BUSY is high while it plays. LOSS is set
+by any dropped record and ORDER_ERROR by any order error, both until the next
+ARM. WRITES_BUSY is high while a capture or host write is in the write queue
+or its data has not left the DFI. PHY_READY mirrors ``dfi_init_complete``.
+TRIGGER_SEEN is set with the trigger record until the next ARM.
+
+An interrupt status bit is set by its event and cleared by writing 1. An event
+in the same cycle as the clearing write wins. ``irq`` follows the registers
+in the same cycle.
+
+Commands
+~~~~~~~~
+
+A CMD write with zero or several bits set, or a refused command, gives
+PSLVERR, writes its code into CMD_ERROR and changes nothing else. An
+accepted command clears CMD_ERROR. Each command is checked against the rows
+of its own list in order, and the first failing row gives the code.
+
+.. list-table:: Command refusals
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Command
+     - Refused when
+     - Code
+   * - any
+     - zero or several bits set
+     - 10 ``EPH_ERR_COMMAND``
+   * - LOAD_TIMING
+     - state not Idle or Done, init running, or STATE.WRITES_BUSY
+     - 1 ``EPH_ERR_LOCKED``
+   * -
+     - timing check fails (below)
+     - 2 ``EPH_ERR_TIMING``
+   * -
+     - refresh mode check fails
+     - 3 ``EPH_ERR_REFRESH_MODE``
+   * -
+     - buffer check fails
+     - 4 ``EPH_ERR_BUFFER``
+   * -
+     - policy check fails
+     - 5 ``EPH_ERR_POLICY``
+   * - RUN_INIT
+     - state not Idle or Done, or init running
+     - 1 ``EPH_ERR_LOCKED``
+   * -
+     - LOAD_TIMING not applied
+     - 6 ``EPH_ERR_NO_TIMING``
+   * -
+     - PHY_READY low
+     - 7 ``EPH_ERR_NO_INIT``
+   * - ARM
+     - state not Idle or Done, init running, or a capture write of the
+       previous capture in flight
+     - 1 ``EPH_ERR_LOCKED``
+   * -
+     - LOAD_TIMING not applied
+     - 6 ``EPH_ERR_NO_TIMING``
+   * -
+     - init not done
+     - 7 ``EPH_ERR_NO_INIT``
+   * -
+     - ``pre_count + 1 + post_count > 2 * size``
+     - 8 ``EPH_ERR_ARM_SIZE``
+   * - DISARM
+     - state not Armed or Triggered
+     - 9 ``EPH_ERR_NOT_ARMED``
+   * - FORCE_TRIGGER
+     - state not Armed
+     - 9 ``EPH_ERR_NOT_ARMED``
+
+LOAD_TIMING checks the staging registers and, if they pass, copies them into
+the working set in one cycle and sets TIMING_LOADED. The checks are:
+
+.. list-table:: LOAD_TIMING checks
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Code
+     - Refused when any holds
+   * - timing
+     - tRC < tRAS + tRP, tRAS < tRCD, tCCD_L < tCCD_S, tRRD_L < tRRD_S,
+       tWTR_L < tWTR_S, tCL + 10 <= tCWL, any of tCL, tCWL, tRCD, tRP,
+       tCCD_S, tREFI equal to zero, tREFI <= tRFC
+   * - refresh mode
+     - refsb_enable set with fgr_mode 0
+   * - buffer
+     - size 0, or base + size > 2^27 bursts
+   * - policy
+     - wm_low >= wm_high, wm_high > 64, conflict_threshold >= age_cap,
+       refresh_limit < 2 or > 8
+
+Staging registers
+~~~~~~~~~~~~~~~~~
+
+Staging registers are writable only while the capture state is Idle or Done
+and init is not running. A write at any other time gives PSLVERR and changes
+nothing (CMD_ERROR is not written). They can always be read. Bits outside
+the fields read 0 and ignore writes. The working set used by the block
+changes only through LOAD_TIMING, except the init table and INIT_LEN, which
+RUN_INIT reads directly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 44 30
+
+   * - Offset
+     - Register
+     - Fields
+     - Reset
+   * - 0x040
+     - T_CL_CWL
+     - tCL [7:0], tCWL [15:8], tRCD [23:16], tRP [31:24]
+     - 40, 38, 39, 39
+   * - 0x044
+     - T_RAS_RC
+     - tRAS [7:0], tRC [15:8], tRRD_S [23:16], tRRD_L [31:24]
+     - 77, 116, 8, 12
+   * - 0x048
+     - T_CCD_FAW
+     - tCCD_S [7:0], tCCD_L [15:8], tCCD_L_WR [23:16], tFAW [31:24]
+     - 8, 12, 48, 32
+   * - 0x04C
+     - T_WR_RTP
+     - tWR [7:0], tWTR_S [15:8], tWTR_L [23:16], tRTP [31:24]
+     - 72, 6, 24, 18
+   * - 0x050
+     - T_RFC
+     - tRFC [9:0], tRFCsb [25:16]
+     - 384, 312
+   * - 0x054
+     - T_REFI
+     - tREFI [15:0], tREFSBRD [23:16]
+     - 4680, 72
+   * - 0x058
+     - T_PD
+     - tXP [7:0], tXS [25:16]
+     - 18, 408
+   * - 0x05C
+     - REF_CTRL
+     - fgr_mode [0], refsb_enable [1], refresh_limit [7:4]
+     - 1, 1, 4
+   * - 0x060
+     - BUF_BASE_LO
+     - byte address [31:6] in [31:6], [5:0] read 0
+     - 0
+   * - 0x064
+     - BUF_BASE_HI
+     - byte address [32] in [0]
+     - 0
+   * - 0x068
+     - BUF_SIZE
+     - size in bursts [26:0]
+     - 0
+   * - 0x06C
+     - PRE_COUNT
+     - records kept before the trigger [27:0]
+     - 0
+   * - 0x070
+     - POST_COUNT
+     - records stored after the trigger record [27:0]
+     - 0
+   * - 0x074
+     - AGE
+     - age_cap [11:0], conflict_threshold [27:16], cycles
+     - 900, 250
+   * - 0x078
+     - WATERMARK
+     - wm_high [6:0], wm_low [14:8], batch_count [21:16]
+     - 48, 16, 8
+   * - 0x07C
+     - BATCH_TIME
+     - read batch time [15:0], cycles
+     - 700
+   * - 0x080 to 0x090
+     - HASH_BG0, HASH_BG1, HASH_BG2, HASH_BA0, HASH_BA1
+     - row mask [15:0]
+     - 0
+   * - 0x094
+     - IDLE
+     - idle_pd [15:0], idle_sr [31:16], cycles
+     - 1000, 20000
+   * - 0x098
+     - UPDATE
+     - phyupd_limit [11:0], ctrlupd_interval [31:16], cycles, 0 is off
+     - 512, 0
+   * - 0x09C
+     - INIT_LEN
+     - init table entries to play [6:0]
+     - 0
+   * - 0x400 + 16n
+     - INIT_TABLE(n), n = 0..63
+     - word 0x0: cmd [3:0], bg [6:4], bank [9:8]; word 0x4: address or
+       data [17:0]; word 0x8: wait in DRAM clocks [15:0]; word 0xC unmapped
+     - 0
+
+Status and counters
+~~~~~~~~~~~~~~~~~~~
+
+All are read-only. Counters are 32 bits, saturate at their maximum and are
+cleared by COUNTER_CLEAR. Reading a ``_LO`` word latches its ``_HI`` word,
+and the next ``_HI`` read returns the latched value, so a 33-bit or 64-bit
+value read ``_LO`` first is never torn. A ``_HI`` read without a ``_LO`` read
+before it returns the value latched by the last ``_LO`` read, or 0 after
+reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Offset
+     - Register
+     - Value
+   * - 0x100, 0x104
+     - TRIG_ADDR_LO, _HI
+     - trigger pointer, bits [31:0] and [32]
+   * - 0x108, 0x10C
+     - OLDEST_LO, _HI
+     - oldest pointer
+   * - 0x110, 0x114
+     - COMMIT_LO, _HI
+     - commit pointer
+   * - 0x118, 0x11C
+     - RECORDS_LO, _HI
+     - record count ``H``, 64 bits
+   * - 0x120
+     - LOSS_TOTAL
+     - records dropped on overflow, all streams
+   * - 0x124
+     - ORDER_ERRORS
+     - records dropped for order errors
+   * - 0x128
+     - ORDER_STREAMS
+     - sticky order error bit per stream [7:0]
+   * - 0x140 + 4n
+     - LOSS_STREAM(n)
+     - records dropped on overflow by stream ``n``
+   * - 0x160
+     - ROW_HITS
+     - column commands whose request needed no PRE or ACT
+   * - 0x164
+     - ROW_MISSES
+     - column commands whose request needed an ACT but no PRE
+   * - 0x168
+     - ROW_CONFLICTS
+     - column commands whose request needed a PRE
+   * - 0x16C
+     - HOST_READS
+     - AXI read bursts answered OKAY
+   * - 0x170, 0x174
+     - LAT_SUM_LO, _HI
+     - sum of read latencies, 64 bits
+   * - 0x178
+     - LAT_MAX
+     - largest read latency
+   * - 0x17C
+     - REF_MAX_POSTPONE
+     - largest refresh debt reached, in rounds
+
+Read latency is counted for every read burst answered OKAY, in cycles from
+its AR handshake to the first cycle with ``s_axi_rvalid`` high for it. ROW_HITS, ROW_MISSES and
+ROW_CONFLICTS add up to the number of RD and WR commands issued for requests.
+COUNTER_CLEAR also clears ORDER_STREAMS and REF_MAX_POSTPONE.
+
+Init, update and refresh
+------------------------
+
+After reset release the block raises ``dfi_init_start`` and holds it until
+``dfi_init_complete`` is seen high. RUN_INIT then plays INIT_LEN entries of
+the init table in order, exactly as written. Each entry drives its command
+in one slot and waits its wait count in DRAM clocks before the next. The
+scheduler issues nothing while the table plays, and INIT_DONE is set when
+the last wait has passed.
+
+On ``dfi_phyupd_req`` the scheduler stops issuing at once, also in the middle
+of a write drain. ``dfi_phyupd_ack`` is raised once no command is pending and
+the last data phase has passed, and held until the request drops, after
+which scheduling resumes. If the ack has not been raised within
+``phyupd_limit`` cycles, ``IRQ_UPDATE_TIMEOUT`` is raised and the ack still
+follows when the bus is quiet. When ``ctrlupd_interval`` is not zero, the
+block raises ``dfi_ctrlupd_req`` at that interval, quiesced in the same way,
+and drops it after ``dfi_ctrlupd_ack``. Refresh debt keeps growing during an
+update.
+
+Refresh is issued by the block. In FGR mode with ``refsb_enable`` set, REFsb
+commands are issued in rounds, each bank index once per round, and REFab only
+between rounds. DDR5 banks of one index share one refresh row counter that
+advances once every index has had its REFsb, so an index never gets a second
+REFsb before every index has had one. Debt is counted in rounds, one per
+tREFI. It may be postponed up to ``refresh_limit`` rounds and pulled in by as
+many. The device model checks tRFC, tRFCsb, the round rule and the deadline.
+
+Power-down and self-refresh are not built in this release. The ``idle_pd``
+and ``idle_sr`` fields are stored and have no effect.
+
+Reset
+-----
+
+``rst_n`` is asynchronous and active low. Its release is synchronized to
+``clk`` inside the block. While reset is applied:
+
+* ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready`` and ``apb_pready``
+  are low, so no transfer is accepted,
+* ``s_axi_bvalid``, ``s_axi_rvalid`` and ``irq`` are low,
+* every DFI command slot carries NOP, and every ``dfi_wrdata_en``,
+  ``dfi_rddata_en``, ``dfi_ctrlupd_req``, ``dfi_phyupd_ack`` and
+  ``dfi_init_start`` is low.
+
+Every register returns to its reset value and every queue, FIFO and
+outstanding transfer is discarded. A reset in the middle of traffic loses the
+outstanding AXI transfers without responses, and DRAM contents are undefined
+afterwards because refresh stops. From the first cycle after the synchronized
+release, APB accesses complete normally, AXI requests are accepted and
+answered SLVERR until init is done, and stream records are discarded until
+an ARM is accepted.

@@ -1,0 +1,216 @@
+Verification plan
+=================
+
+The block is verified against the interface document by a module-based
+SystemVerilog testbench in Verilator 5.052, with assertions on. One
+transaction-level reference model, written from the specification without
+reading the RTL, predicts the buffer image, the trigger address, the
+committed pointer's progress, the status registers and the host read data.
+Expected values come from that model or from an independent implementation,
+never from the design. Where the model and the RTL disagree, the
+specification decides which is fixed.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Component
+     - Function
+   * - stream BFMs
+     - eight streams with bursts, per-stream skew, heartbeats, trigger flags
+       and a dump of every record presented
+   * - AXI4 manager BFM
+     - bursts of every legal and illegal kind, 16 IDs, random ready
+       backpressure on B and R, read data check through the reference model
+   * - APB BFM
+     - register access with PSLVERR check, LOAD_TIMING, RUN_INIT and capture
+       command sequences
+   * - PHY model
+     - decodes the DFI command slots, flags any CA collision (a command in
+       the slot after a two-clock command), applies write data phases at
+       tCWL and returns read data at a parameterised delay, 8 clocks by
+       default, answers init and update handshakes
+   * - DDR5 device model
+     - keeps each bank's open row and data, checks every timing of the
+       interface document, refresh per mode, the REFsb round rule and the
+       refresh deadline
+   * - reference model
+     - capture (ingress, loss episodes, merge order, layout, trigger,
+       pointers), host ordering (global R and B order, forwarding, partial
+       blocking, error responses) and registers
+
+Every test starts from a random initial state of the flops (Verilator's
+random reset), runs on a fixed seed, and fails on any assertion, any device
+or PHY model error, any mismatch with the reference model, or a timeout.
+
+Tests
+-----
+
+All tests below are planned. None had been run when this plan was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 48 32
+
+   * - Test
+     - Checks
+     - Cover points
+   * - worked_example
+     - A(0,5), B(0,7), C(0,5), D(1,2) with row 5 open in bank 0: DFI order
+       RD A, RD C, PRE B, ACT B, RD B, ACT D before PRE B, and slot legality
+     - ACT and PRE in one cycle with a column command
+   * - hit_conflict_latency
+     - isolated read hit is 40 clocks and conflict 118 from the first
+       command's slot, each from all four slots
+     - first command in slot 0, 1, 2, 3
+   * - random_traffic
+     - random capture, AXI reads and writes of every burst kind on fixed
+       seeds, with backpressure, checked end to end
+     - forwarding hit, partial block, WRAP, half chunk, every bank group
+   * - starvation
+     - a row-hit flood to one row while a host read waits for another row of
+       that bank: the read issues within the age cap plus a conflict
+     - reservation by threshold, urgent switch to read mode
+   * - partial_write_order
+     - partial W1 to line X, read R to X, then W2 to X from another ID: R
+       returns W1's bytes over old data or W2's, and nothing hangs
+     - read blocked, unblocked on W1's issue
+   * - refresh_limit_midburst
+     - postponement limit reached while read hits flow: refresh issues, no
+       same-cycle bank conflict, device model clean
+     - urgent refresh, bubbled PRE, REFsb round completed, REFab between
+       rounds
+   * - reset_midtraffic
+     - reset during capture, AXI bursts and APB access, then an APB read,
+       an AXI request and a record in the first cycle after release
+     - reset in each capture state
+   * - full_capture
+     - a capture that wraps the buffer several times, with one capture
+       write held at a refreshing bank while younger writes complete: image,
+       pointers every cycle
+     - tag window full, commit passing a long gap
+   * - eight_way_tie
+     - eight streams present equal timestamps: stored in stream order
+     - tie at every tree level
+   * - silent_stream
+     - one stream sends only heartbeats while the others burst: merge order
+       and no loss
+     - bound from heartbeat at every level
+   * - skew_512
+     - streams 512 cycles apart at the test rate: no loss, order exact
+     - FIFO occupancy above 40
+   * - overflow_marker
+     - 200-record burst against a half-rate drain: one marker with the
+       exact span and count, kept records exact, trigger flag on a dropped
+       record triggers on the marker
+     - marker with flag set, holding register used
+   * - flags_bit_exact
+     - random source and flag values, including 0xA501, stored bit for bit
+     - every flag bit set and clear
+   * - trigger_on_wrap
+     - trigger record at the buffer wrap during a refresh: trigger address,
+       post count, half burst at stop
+     - trigger at index ``2*size - 1`` and ``2*size``
+   * - rearm
+     - ARM refused while capture writes are in flight, accepted after, and
+       no record from before ARM appears
+     - flush with records in every stage
+   * - host_upload
+     - AXI reads of the buffer during capture, ``_LO`` and ``_HI`` pointer
+       reads with the capture running
+     - ``_HI`` read after a ``_LO`` whose upper bit changed
+   * - axi_errors
+     - every error case of the interface document, with beat counts, zero
+       data and order against good bursts
+     - each error kind, before and after init
+   * - apb_errors
+     - every PSLVERR case, every command refusal code, every LOAD_TIMING
+       check one at a time
+     - each code
+   * - zero_loss
+     - the load of the architecture's zero-loss model for 200,000 cycles
+       with refresh and PHY updates: no loss, exact order, read latency
+       histogram printed and maximum at most 1,024 cycles
+     - PHY update mid-drain, turnaround count and reads per turnaround
+   * - utilization
+     - capture alone for 100,000 DRAM clocks with refresh: data bus busy at
+       least 85%
+     - REFsb pulled in
+   * - lookup_meets_issue
+     - a read looked up in the cycle its matching write issues, for a
+       partial and a full-mask write (model finding M1)
+     - same-cycle lookup and issue
+   * - forward_pin_count
+     - two reads forwarded from one full-mask write, with a third write
+       waiting for an entry (model finding M2)
+     - pin count of 2
+   * - urgent_pair_one_bank
+     - an urgent read and an urgent write to two rows of one bank (model
+       finding M3)
+     - forced mode held
+
+Unit testbenches
+----------------
+
+The merger and the scheduler have testbenches of their own. The merger's
+drives 3 and 8 streams with random bounds and records and checks the output
+against a stable sort. The scheduler's drives the queue and refresh
+interfaces from a small queue model and checks every command against the
+device model's timing rules, the worked example, and that every request is
+served within the age cap plus the longest conflict and refresh.
+
+Formal proofs
+-------------
+
+SymbiYosys proves at 3 streams and small widths (8-bit timestamps, FIFO depth
+4):
+
+* merge order: records leave the merger in nondecreasing timestamp, ties in
+  stream order,
+* nothing is lost or duplicated between the lane FIFOs and the merger
+  output,
+* the timing engine's per-bank legality: no command is reported legal before
+  its bank's timers allow it.
+
+Each property is one expression, as the prover needs, and is also written as
+concurrent SVA and run in simulation. A bounded proof states its depth.
+
+Mutants
+-------
+
+Thirty one-line RTL faults are drawn once with ``shuf`` over the units' lines,
+half in control logic. A script picks each fault from a fixed list of
+operators and writes the table (old text, new text, test that must catch
+it), which is committed before any run. Each mutant is applied to a copy and
+run against its test. A survivor gets a new test or is proved equivalent,
+and at most two are waived with a reason. A unit's share joins CI when its
+own tests first pass.
+
+Coverage
+--------
+
+Line and branch coverage is measured by Verilator over the whole test list.
+The goal is 90% of lines and 90% of branches, every exclusion with a reason,
+and every cover point in the table above hit.
+
+Merge-order cross-check
+-----------------------
+
+Long runs (skew_512, silent_stream, zero_loss) dump every record presented
+to the stream ports with its stream index and cycle. After the run the
+buffer image is read back over AXI. A NumPy script takes the dumped records
+of the capture window, sorts them with a stable sort by timestamp after
+ordering them by stream index, and compares the result with the image record
+for record. This check is independent of the reference model's merge code,
+so a shared misreading of the merge rule shows up as a mismatch. Any loss
+marker in the image fails the comparison unless the test expects loss.
+
+Protocol models
+---------------
+
+The two Murphi models are run with ``model/run.sh`` outside CI. Their scope
+and results are in the protocol model document. Each counterexample they
+found became a directed test in the table above.
