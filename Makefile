@@ -12,12 +12,16 @@ RTL_MACRO_F := rtl/eph_dmc_asap7.f
 MACRO_MODELS_F := rtl/asap7_macro_models.f
 DV_F := dv/dv.f
 VLT_WAIVERS := rtl/lint/waivers.vlt
+# the C++ is built without optimisation: the testbench's generated functions take many minutes at -O1
 VFLAGS := -Wall -Wno-fatal --timing --assert -O2 --x-assign unique --x-initial unique \
-          -CFLAGS "-O1" --build-jobs $(JOBS)
+          --timescale 1ps/1ps --output-split 20000 --output-split-cfuncs 20000 \
+          -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --build-jobs $(JOBS)
 
-.PHONY: all lint test elab model formal synth pnr mutants coverage clean test-unit test-top
+.PHONY: all check lint test elab model formal synth pnr mutants coverage clean test-unit test-top test-one sim-build
 
-all: lint test elab
+all: check
+
+check: lint test elab mutants
 
 # lint: every shipped build, both linters
 lint:
@@ -27,6 +31,8 @@ lint:
 	$(SLANG) --quiet -f $(RTL_MACRO_F) -f $(MACRO_MODELS_F) --top eph_dmc
 
 # top-level testbench
+sim-build: $(BUILD)/sim/Veph_tb
+
 $(BUILD)/sim/Veph_tb: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') $(wildcard dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh) $(DV_F)
 	mkdir -p $(BUILD)/sim
 	$(VERILATOR) --binary $(VFLAGS) $(VLT_WAIVERS) -f $(RTL_F) -f $(DV_F) --top-module eph_tb \
@@ -34,6 +40,12 @@ $(BUILD)/sim/Veph_tb: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') $(wild
 
 test-top: $(BUILD)/sim/Veph_tb
 	dv/run_tests.sh $(BUILD)/sim/Veph_tb dv/tests/ci_tests.txt dv/tests/known_failing.txt $(BUILD)/sim
+
+# one top-level test, as the mutant runs use it
+test-one: $(BUILD)/sim/Veph_tb
+	grep -w "^$(TEST)" dv/tests/ci_tests.txt | head -1 > $(BUILD)/sim/one.txt
+	test -s $(BUILD)/sim/one.txt
+	dv/run_tests.sh $(BUILD)/sim/Veph_tb $(BUILD)/sim/one.txt /dev/null $(BUILD)/sim
 
 include dv/unit/unit.mk
 

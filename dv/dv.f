@@ -1,0 +1,3 @@
++incdir+dv/tests
+dv/model/eph_ref_pkg.sv
+-f dv/tb/eph_tb.f

@@ -1,0 +1,118 @@
+package eph_regs_pkg;
+
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [31:0] IdValue = 32'h4550_4831;
+  localparam logic [11:0] RegCmd = 12'h004;
+  localparam logic [11:0] RegState = 12'h008;
+  localparam logic [11:0] RegIrqStatus = 12'h00c;
+  localparam logic [11:0] RegIrqEnable = 12'h010;
+  localparam logic [11:0] RegCmdError = 12'h014;
+  localparam logic [11:0] RegCounterClear = 12'h018;
+
+  // command bits
+  localparam logic [31:0] CmdLoadTiming = 32'h1;
+  localparam logic [31:0] CmdRunInit = 32'h2;
+  localparam logic [31:0] CmdArm = 32'h4;
+  localparam logic [31:0] CmdDisarm = 32'h8;
+  localparam logic [31:0] CmdForceTrigger = 32'h10;
+
+  // state word
+  localparam logic [31:0] StateCaptureMask = 32'h7;
+  localparam logic [31:0] StateIdle = 32'd0;
+  localparam logic [31:0] StateArmed = 32'd1;
+  localparam logic [31:0] StateTriggered = 32'd2;
+  localparam logic [31:0] StateStopping = 32'd3;
+  localparam logic [31:0] StateDone = 32'd4;
+  localparam logic [31:0] StateInitDone = 32'h8;
+  localparam logic [31:0] StateInitBusy = 32'h10;
+  localparam logic [31:0] StateTimingLoaded = 32'h20;
+  localparam logic [31:0] StateLoss = 32'h40;
+  localparam logic [31:0] StateOrderError = 32'h80;
+  localparam logic [31:0] StateWritesBusy = 32'h100;
+  localparam logic [31:0] StatePhyReady = 32'h200;
+  localparam logic [31:0] StateTriggerSeen = 32'h400;
+
+  // interrupt bits
+  localparam logic [31:0] IrqTrigger = 32'h1;
+  localparam logic [31:0] IrqCaptureDone = 32'h2;
+  localparam logic [31:0] IrqLoss = 32'h4;
+  localparam logic [31:0] IrqOrderError = 32'h8;
+  localparam logic [31:0] IrqInitDone = 32'h10;
+  localparam logic [31:0] IrqUpdateTimeout = 32'h20;
+
+  // refusal reasons
+  localparam logic [31:0] ErrNone = 32'd0;
+  localparam logic [31:0] ErrLocked = 32'd1;
+  localparam logic [31:0] ErrTiming = 32'd2;
+  localparam logic [31:0] ErrRefreshMode = 32'd3;
+  localparam logic [31:0] ErrBuffer = 32'd4;
+  localparam logic [31:0] ErrPolicy = 32'd5;
+  localparam logic [31:0] ErrNoTiming = 32'd6;
+  localparam logic [31:0] ErrNoInit = 32'd7;
+  localparam logic [31:0] ErrArmSize = 32'd8;
+  localparam logic [31:0] ErrNotArmed = 32'd9;
+  localparam logic [31:0] ErrCommand = 32'd10;
+
+  // staging set
+  localparam logic [11:0] RegTClCwl = 12'h040;
+  localparam logic [11:0] RegTRasRc = 12'h044;
+  localparam logic [11:0] RegTCcdFaw = 12'h048;
+  localparam logic [11:0] RegTWrRtp = 12'h04c;
+  localparam logic [11:0] RegTRfc = 12'h050;
+  localparam logic [11:0] RegTRefi = 12'h054;
+  localparam logic [11:0] RegTPd = 12'h058;
+  localparam logic [11:0] RegRefCtrl = 12'h05c;
+  localparam logic [11:0] RegBufBaseLo = 12'h060;
+  localparam logic [11:0] RegBufBaseHi = 12'h064;
+  localparam logic [11:0] RegBufSize = 12'h068;
+  localparam logic [11:0] RegPreCount = 12'h06c;
+  localparam logic [11:0] RegPostCount = 12'h070;
+  localparam logic [11:0] RegAge = 12'h074;
+  localparam logic [11:0] RegWatermark = 12'h078;
+  localparam logic [11:0] RegBatchTime = 12'h07c;
+  localparam logic [11:0] RegHashBg0 = 12'h080;
+  localparam logic [11:0] RegHashBg1 = 12'h084;
+  localparam logic [11:0] RegHashBg2 = 12'h088;
+  localparam logic [11:0] RegHashBa0 = 12'h08c;
+  localparam logic [11:0] RegHashBa1 = 12'h090;
+  localparam logic [11:0] RegIdle = 12'h094;
+  localparam logic [11:0] RegUpdate = 12'h098;
+  localparam logic [11:0] RegInitLen = 12'h09c;
+
+  // status
+  localparam logic [11:0] RegTrigAddrLo = 12'h100;
+  localparam logic [11:0] RegTrigAddrHi = 12'h104;
+  localparam logic [11:0] RegOldestLo = 12'h108;
+  localparam logic [11:0] RegOldestHi = 12'h10c;
+  localparam logic [11:0] RegCommitLo = 12'h110;
+  localparam logic [11:0] RegCommitHi = 12'h114;
+  localparam logic [11:0] RegRecordsLo = 12'h118;
+  localparam logic [11:0] RegRecordsHi = 12'h11c;
+  localparam logic [11:0] RegLossTotal = 12'h120;
+  localparam logic [11:0] RegOrderErrors = 12'h124;
+  localparam logic [11:0] RegOrderStreams = 12'h128;
+  localparam logic [11:0] RegLossStreamBase = 12'h140;
+  localparam logic [11:0] RegRowHits = 12'h160;
+  localparam logic [11:0] RegRowMisses = 12'h164;
+  localparam logic [11:0] RegRowConflicts = 12'h168;
+  localparam logic [11:0] RegHostReads = 12'h16c;
+  localparam logic [11:0] RegLatSumLo = 12'h170;
+  localparam logic [11:0] RegLatSumHi = 12'h174;
+  localparam logic [11:0] RegLatMax = 12'h178;
+  localparam logic [11:0] RegRefMaxPostpone = 12'h17c;
+
+  // init table window
+  localparam logic [11:0] RegInitTableBase = 12'h400;
+  localparam logic [11:0] InitWordCmd = 12'h0;
+  localparam logic [11:0] InitWordAddr = 12'h4;
+  localparam logic [11:0] InitWordWait = 12'h8;
+
+  function automatic logic [11:0] reg_loss_stream(input int stream);
+    return RegLossStreamBase + 12'(4 * stream);
+  endfunction
+
+  function automatic logic [11:0] reg_init_table(input int entry, input logic [11:0] word);
+    return RegInitTableBase + 12'(16 * entry) + word;
+  endfunction
+
+endpackage

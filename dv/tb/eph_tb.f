@@ -1,0 +1,8 @@
+dv/tb/eph_regs_pkg.sv
+dv/tb/eph_tb_pkg.sv
+dv/tb/eph_ddr5_model.sv
+dv/tb/eph_phy_model.sv
+dv/tb/eph_stream_bfm.sv
+dv/tb/eph_axi_bfm.sv
+dv/tb/eph_apb_bfm.sv
+dv/tb/eph_tb.sv

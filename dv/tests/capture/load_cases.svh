@@ -1,0 +1,156 @@
+  // Zero-loss load. Each stream sends bursts of 4 records, one per cycle with probability 1/2,
+  // then stays quiet for 40 cycles, which averages 1/12 record per cycle per stream and 2/3 in
+  // all. Stream s lags the timebase by 512 * s / 7 cycles (0 to 512), and its heartbeat equals
+  // its current timestamp. Bursts start at a random phase per stream. The PHY requests an
+  // update every 8,000 cycles and holds it 64 cycles after the ack (+phyupd_period, +phyupd_hold).
+  localparam int ZeroLossBurst = 4;
+  localparam int ZeroLossGap = 40;
+  localparam int ZeroLossRate = 512;
+  localparam int ZeroLossSkew = 512;
+  localparam int HostReadInterval = 16;
+  localparam int LatencyLimit = 1024;
+  localparam int LatencyBin = 64;
+
+  task automatic cap_zero_loss(input longint cycles);
+    eph_ref_pkg::eph_ref_capture capture;
+    eph_axi_txn reads[$];
+    logic [31:0] reason;
+    logic [31:0] word;
+    int histogram[LatencyLimit/LatencyBin+1];
+    longint latency_max = 0;
+    longint start;
+    longint wall_start;
+    string stimulus_path;
+    string trace_path;
+    string dump_dir = "build/ref";
+    int updates = 0;
+    int status;
+    int update_period = 8000;
+    int update_hold = 64;
+    logic [63:0] stored;
+
+    void'($value$plusargs("cap_dump=%s", dump_dir));
+    void'($value$plusargs("phyupd_period=%d", update_period));
+    void'($value$plusargs("phyupd_hold=%d", update_hold));
+    stimulus_path = $sformatf("%s/%s_stimulus.txt", dump_dir, test_name);
+    trace_path = $sformatf("%s/%s_trace.txt", dump_dir, test_name);
+    set_watchdog(cycles + 400_000);
+    cap_bring_up(cap_buffer(0, 64'h2_0000, 0, 0));
+    u_streams.keep_log = 0;
+    for (int s = 0; s < CFG.num_streams; s++) begin
+      u_streams.configure(s, ZeroLossRate, (ZeroLossSkew * s) / 7, ZeroLossBurst, ZeroLossGap);
+      u_streams.gap_left[s] = 1 + $urandom_range(ZeroLossGap + 2 * ZeroLossBurst - 1);
+      u_streams.random_flags = 1;
+    end
+    cap_arm_ok();
+    cap_dump_fd = $fopen(stimulus_path, "w");
+    if (cap_dump_fd == 0) cap_fail($sformatf("cannot open %s", stimulus_path));
+    else $fdisplay(cap_dump_fd, "# cycle stream ts source flags");
+    wait_cycles(8);
+    start = cycle;
+    u_streams.start();
+
+    fork
+      // host reads of 64 bytes to random rows of every bank, outside the trace buffer
+      begin
+        while (cycle - start < cycles) begin
+          longint burst = 64'h2_0000 + $urandom_range(64'h3f_ffff);
+          eph_axi_txn t = u_axi.new_read($urandom_range(15), AddrWidth'(64 * burst), 1);
+          cap_preset_lines(burst, 1);
+          u_axi.start_read(t);
+          reads.push_back(t);
+          wait_cycles(HostReadInterval);
+        end
+      end
+      begin
+        while (update_hold > 0 && cycle - start < cycles - update_period) begin
+          wait_cycles(update_period);
+          phy_update(update_hold, int'(cfg_policy.phyupd_limit));
+          updates++;
+        end
+      end
+      cap_run(cycles, 256);
+    join
+    cap_wait_all(reads);
+    cap_quiesce(2000);
+    dmc_command(CmdDisarm, reason);
+    cap_expect(reason == ErrNone, $sformatf("DISARM refused, reason %0d", reason));
+    cap_wait_state(3'(CapDone), 50_000);
+    if (cap_dump_fd != 0) $fclose(cap_dump_fd);
+    cap_dump_fd = 0;
+
+    capture = cap_finish();
+    cap_expect_no_loss();
+    u_apb.read_ok(RegLossTotal, word);
+    cap_expect(word == 0, $sformatf("%0d records lost", word));
+    cap_check_capture(capture);
+    cap_check_reads(reads);
+    read_status64(RegRecordsLo, stored);
+    if (longint'(stored) < capture.stored) void'(capture.accept_stored(longint'(stored)));
+
+    // latency from AR acceptance to the first R beat
+    foreach (histogram[i]) histogram[i] = 0;
+    foreach (reads[i]) begin
+      longint latency = reads[i].first_data_cycle - reads[i].accept_cycle;
+      int bin = int'(latency / LatencyBin);
+      if (bin > LatencyLimit / LatencyBin) bin = LatencyLimit / LatencyBin;
+      histogram[bin]++;
+      if (latency > latency_max) latency_max = latency;
+    end
+    $display("zero_loss: %0d cycles, %0d records stored, %0d host reads, %0d PHY updates of %0d cycles",
+             cycles, capture.stored, reads.size(), updates, update_hold);
+    $display("zero_loss: host read latency, AR accepted to first data, cycles:");
+    foreach (histogram[i])
+      if (histogram[i] != 0)
+        $display("  %5d - %5d  %7d", i * LatencyBin,
+                 (i == LatencyLimit / LatencyBin) ? 99999 : (i + 1) * LatencyBin - 1, histogram[i]);
+    $display("zero_loss: latency maximum %0d cycles, PHY ack wait maximum %0d cycles", latency_max,
+             u_phy.phyupd_wait_max);
+    cap_expect(latency_max <= LatencyLimit, $sformatf("read latency %0d over %0d", latency_max,
+                                                       LatencyLimit));
+    u_apb.read_ok(RegRefMaxPostpone, word);
+    $display("zero_loss: refresh REFab %0d REFsb %0d, largest postponement %0d",
+             u_phy.u_device.count_refab, u_phy.u_device.count_refsb, word);
+
+    // independent merge check over the dumped stimulus
+    cap_dump_trace(capture, trace_path);
+    status = $system($sformatf("python3 dv/scripts/merge_check.py %s %s", stimulus_path,
+                               trace_path));
+    cap_expect(status == 0, $sformatf("merge_check.py exited with %0d", status));
+  endtask
+
+  task automatic test_zero_loss();
+    cap_zero_loss(200_000);
+  endtask
+
+  task automatic test_zero_loss_short();
+    cap_zero_loss(20_000);
+  endtask
+
+  // capture alone, more than the bus can take, counting DFI write data phases
+  task automatic test_utilization();
+    localparam longint Window = 25_000;
+    logic [31:0] reason;
+    longint phases;
+    real utilization;
+
+    set_watchdog(200_000);
+    cap_bring_up(cap_buffer(0, 64'h2_0000, 0, 0));
+    cap_configure_streams(136);
+    cap_arm_ok();
+    wait_cycles(8);
+    u_streams.start();
+    wait_cycles(2000);
+    phases = cap_wr_phases;
+    wait_cycles(int'(Window));
+    phases = cap_wr_phases - phases;
+    utilization = real'(phases) / real'(4 * Window);
+    $display("utilization: %0d write data phases in %0d DRAM clocks, %.2f%%, REFab %0d REFsb %0d",
+             phases, 4 * Window, 100.0 * utilization, u_phy.u_device.count_refab,
+             u_phy.u_device.count_refsb);
+    cap_expect(utilization >= 0.85, $sformatf("utilization %.2f%% under 85%%", 100.0 * utilization));
+    cap_quiesce();
+    dmc_command(CmdDisarm, reason);
+    cap_expect(reason == ErrNone, $sformatf("DISARM refused, reason %0d", reason));
+    cap_wait_state(3'(CapDone), 20_000);
+  endtask

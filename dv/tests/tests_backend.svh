@@ -1,0 +1,23 @@
+`include "backend/model_selftest.svh"
+`include "backend/be_common.svh"
+`include "backend/register_smoke.svh"
+`include "backend/worked_example.svh"
+`include "backend/hit_conflict_latency.svh"
+`include "backend/random_traffic.svh"
+`include "backend/starvation.svh"
+`include "backend/partial_write_order.svh"
+`include "backend/refresh_limit_midburst.svh"
+`include "backend/review_cases.svh"
+`include "backend/reset_midtraffic.svh"
+
+  `EPH_TEST(model_selftest)
+  `EPH_TEST(register_smoke)
+  `EPH_TEST(worked_example)
+  `EPH_TEST(hit_conflict_latency)
+  `EPH_TEST(random_traffic)
+  `EPH_TEST(starvation)
+  `EPH_TEST(partial_write_order)
+  `EPH_TEST(refresh_limit_midburst)
+  `EPH_TEST(phyupd_capture_upload)
+  `EPH_TEST(urgent_read_write_stream)
+  `EPH_TEST(reset_midtraffic)

@@ -1,0 +1,24 @@
+`include "capture/cap_common.svh"
+`include "capture/full_capture.svh"
+`include "capture/merge_cases.svh"
+`include "capture/trigger_cases.svh"
+`include "capture/host_cases.svh"
+`include "capture/apb_cases.svh"
+`include "capture/load_cases.svh"
+
+  `EPH_TEST(full_capture)
+  `EPH_TEST(eight_way_tie)
+  `EPH_TEST(silent_stream)
+  `EPH_TEST(skew_512)
+  `EPH_TEST(overflow_marker)
+  `EPH_TEST(flags_bit_exact)
+  `EPH_TEST(trigger_on_wrap)
+  `EPH_TEST(rearm)
+  `EPH_TEST(host_upload)
+  `EPH_TEST(axi_errors)
+  `EPH_TEST(apb_errors)
+  `EPH_TEST(zero_loss)
+  `EPH_TEST(zero_loss_short)
+  `EPH_TEST(utilization)
+
+  final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);
