@@ -17,7 +17,7 @@ VFLAGS := -Wall -Wno-fatal --timing --assert -O2 --x-assign unique --x-initial u
           --timescale 1ps/1ps --output-split 20000 --output-split-cfuncs 20000 \
           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --build-jobs $(JOBS)
 
-.PHONY: all check lint test elab model formal synth pnr mutants coverage clean test-unit test-top test-one sim-build
+.PHONY: all check lint test elab model formal synth pnr mutants coverage clean test-unit test-top test-one sim-one sim-build
 
 all: check
 
@@ -41,11 +41,18 @@ $(BUILD)/sim/Veph_tb: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') $(wild
 test-top: $(BUILD)/sim/Veph_tb
 	dv/run_tests.sh $(BUILD)/sim/Veph_tb dv/tests/ci_tests.txt dv/tests/known_failing.txt $(BUILD)/sim
 
-# one top-level test, as the mutant runs use it
-test-one: $(BUILD)/sim/Veph_tb
-	grep -w "^$(TEST)" dv/tests/ci_tests.txt | head -1 > $(BUILD)/sim/one.txt
-	test -s $(BUILD)/sim/one.txt
-	dv/run_tests.sh $(BUILD)/sim/Veph_tb $(BUILD)/sim/one.txt /dev/null $(BUILD)/sim
+# one top-level test in a build of its own, as the mutant runs use it
+sim-one:
+	test -n "$(TEST)"
+	mkdir -p $(BUILD)/one
+	$(VERILATOR) --binary $(VFLAGS) $(VLT_WAIVERS) -f $(RTL_F) -f $(DV_F) --top-module eph_tb \
+	  -GOnlyTest='"$(TEST)"' -Mdir $(BUILD)/one/obj -o ../Veph_one > $(BUILD)/one/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/one/build.log; exit 1; }
+
+test-one:
+	grep -w "^$(TEST)" dv/tests/ci_tests.txt | head -1 > $(BUILD)/one/list.txt
+	test -s $(BUILD)/one/list.txt
+	dv/run_tests.sh $(BUILD)/one/Veph_one $(BUILD)/one/list.txt /dev/null $(BUILD)/one
 
 include dv/unit/unit.mk
 
@@ -61,7 +68,7 @@ formal:
 	  grep -q "DONE (PASS" $(BUILD)/formal/$$(basename $$job .sby)/status || { echo "formal: $$job not proved"; exit 1; }; \
 	done
 
-mutants: $(BUILD)/sim/Veph_tb
+mutants:
 	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants
 
 clean:

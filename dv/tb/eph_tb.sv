@@ -1,4 +1,7 @@
-module eph_tb;
+module eph_tb #(
+    // a build for one test leaves the others out, which keeps mutant builds short
+    parameter string OnlyTest = ""
+);
   import eph_pkg::*;
   import eph_regs_pkg::*;
   import eph_tb_pkg::*;
@@ -476,12 +479,14 @@ module eph_tb;
   bit test_finished;
 
 `define EPH_TEST(NAME) \
-  initial begin : run_``NAME \
-    @(test_go); \
-    if (test_name == `"NAME`") begin \
-      test_claimed = 1; \
-      test_``NAME(); \
-      test_finished = 1; \
+  if (OnlyTest == "" || OnlyTest == `"NAME`") begin : run_``NAME \
+    initial begin \
+      @(test_go); \
+      if (test_name == `"NAME`") begin \
+        test_claimed = 1; \
+        test_``NAME(); \
+        test_finished = 1; \
+      end \
     end \
   end
 

@@ -21,3 +21,19 @@ test-unit-merger: unit-merger
 	done
 
 test-unit: test-unit-merger
+
+.PHONY: unit-scheduler test-unit-scheduler
+
+unit-scheduler:
+	mkdir -p $(BUILD)/unit/scheduler
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -O2 -CFLAGS -O1 --build-jobs $(JOBS) $(VLT_WAIVERS) \
+	  --top-module tb_eph_scheduler -f dv/unit/scheduler/tb.f \
+	  -Mdir $(BUILD)/unit/scheduler/obj -o ../tb_eph_scheduler > $(BUILD)/unit/scheduler/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/scheduler/build.log; exit 1; }
+
+test-unit-scheduler: unit-scheduler
+	@$(BUILD)/unit/scheduler/tb_eph_scheduler > $(BUILD)/unit/scheduler/run.log 2>&1 \
+	  && grep -q "^PASS" $(BUILD)/unit/scheduler/run.log && echo "tb_eph_scheduler: pass" \
+	  || { tail -20 $(BUILD)/unit/scheduler/run.log; echo "tb_eph_scheduler: FAIL"; exit 1; }
+
+test-unit: test-unit-scheduler
