@@ -14,7 +14,7 @@ ASAP7_MACRO_LIBS := $(foreach m,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(m).lib)
 MACRO_BOXES := $(foreach m,$(ASAP7_MACROS),--blackbox $(m))
 FOUR_STATE_TESTS ?= smoke
 
-.PHONY: elab synth synth-units test-4state
+.PHONY: elab synth synth-units pnr pnr-report eqcheck eqcheck-routed gate test-4state
 
 # elab: no latch, loop, undriven or multiply driven net in either build
 elab:
@@ -40,15 +40,97 @@ synth: $(BUILD)/synth/eph_dmc/eph_dmc.v synth-units
 $(BUILD)/synth/eph_dmc/eph_dmc.v: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') tools/synth.tcl syn/eph_dmc.sdc
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(@D)
-	$(call SYNTH_RUN,eph_dmc,$(JOBS),$(@D))
+	@echo "synth: eph_dmc"
+	@$(call SYNTH_RUN,eph_dmc,$(JOBS),$(@D))
 	@grep -hE "FLOW-04[06]" $(@D)/synth.log
 
 synth-units: $(foreach u,$(SYNTH_UNITS),$(BUILD)/synth/$(u)/$(u).v)
-	@for unit in $(SYNTH_UNITS); do printf "%-18s " $$unit; grep -h "FLOW-040" $(BUILD)/synth/$$unit/synth.log | sed 's/.*FLOW-040\] //'; done
+	@for unit in $(SYNTH_UNITS); do printf "%-18s " $$unit; grep -h "\\[FLOW-040\\]" $(BUILD)/synth/$$unit/synth.log | sed 's/.*FLOW-040\] //'; done
 
 $(BUILD)/synth/eph_%.v: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') tools/synth.tcl syn/eph_dmc.sdc
 	mkdir -p $(@D)
-	$(call SYNTH_RUN,$(notdir $(@D)),2,$(@D))
+	@echo "synth: $(notdir $(@D))"
+	@$(call SYNTH_RUN,$(notdir $(@D)),$(JOBS),$(@D))
+
+# pnr: each unit from its own netlist through the stock flow, one config and SDC for all
+PNR_UNITS ?= $(SYNTH_UNITS)
+PNR_DIR = $(abspath $(BUILD)/pnr)
+# the stock flow makes some files as side effects of others, so it runs serially even under make -j
+PNR_FLOW = $(MAKE) -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
+  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(JOBS) POST_FINAL_REPORT_TCL=$(CURDIR)/syn/corner_report.tcl
+
+pnr: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u).log)
+	@failed=0; $(MAKE) --no-print-directory eqcheck-routed || failed=1; \
+	$(MAKE) --no-print-directory pnr-report || failed=1; exit $$failed
+
+# a unit's result folders are removed first, since the flow would rerun only some of its stages
+.SECONDEXPANSION:
+$(PNR_DIR)/%.log: $$(BUILD)/synth/$$*/$$*.v syn/config.mk syn/eph_dmc.sdc syn/corner_report.tcl
+	@mkdir -p $(PNR_DIR)
+	@rm -rf $(foreach d,logs results reports objects,$(PNR_DIR)/$(d)/asap7/$*) $@
+	@echo "pnr: $*"
+	@$(PNR_FLOW) DESIGN_NAME=$* SYNTH_NETLIST_FILES=$(abspath $<) > $(PNR_DIR)/$*.run 2>&1 \
+	  || { tail -5 $(PNR_DIR)/$*.run; exit 1; }
+	@mv $(PNR_DIR)/$*.run $@
+
+# worst setup and hold slack per corner, router DRC count and unrouted nets, failing on any miss
+pnr-report:
+	@printf "%-18s %9s %9s %9s %9s %6s %9s\n" unit "WC setup" "WC hold" "BC setup" "BC hold" DRC unrouted
+	@fail=0; for unit in $(PNR_UNITS); do \
+	  reports=$(PNR_DIR)/reports/asap7/$$unit/base; \
+	  drc=$$(grep -o '"detailedroute__route__drc_errors": [0-9]*' $(PNR_DIR)/logs/asap7/$$unit/base/5_2_route.json | grep -o '[0-9]*$$'); \
+	  row=$$(awk '/^== /{kind = $$2 " " $$3} /^clk /{slack[kind] = $$2} /^unrouted/{open = $$3} \
+	    END {printf "%9s %9s %9s %9s %s", slack["WC max_delay"], slack["WC min_delay"], slack["BC max_delay"], slack["BC min_delay"], open}' \
+	    $$reports/6_corners.rpt 2>/dev/null); \
+	  set -- $$row; printf "%-18s %9s %9s %9s %9s %6s %9s\n" $$unit "$$1" "$$2" "$$3" "$$4" "$$drc" "$$5"; \
+	  case "$$1$$2$$3$$4" in *-*|"") fail=1;; esac; \
+	  [ "$$drc" = 0 ] && [ "$$5" = 0 ] || fail=1; \
+	done; exit $$fail
+
+# eqcheck: synthesized netlists against the RTL; eqcheck-routed: the layouts' netlists
+EQ_UNITS ?= $(SYNTH_UNITS) eph_dmc
+# the top's reset synchronizer drives the clears, and its stages have no partner register in the
+# reference, so the pulse rule is off for the whole design
+EQ_RUN = EQCHECK=$(EQCHECK) EQCHECK_KEYS="$$([ $(1) = eph_dmc ] && echo 'control_rule: off')" tools/eqcheck_job.sh $(1) $(BUILD)/synth/$(1) $(2) $(BUILD)/eqcheck/$(1)/$(3) $(ASAP7_SLOW_LIBS) \
+  $(ASAP7_MACRO_LIBS)
+
+eqcheck: synth
+	@set -o pipefail; fail=0; for unit in $(EQ_UNITS); do \
+	  printf "%-18s synthesized: " $$unit; \
+	  $(call EQ_RUN,$$unit,$(BUILD)/synth/$$unit/$$unit.v,synth) | grep -o "Verdict: [A-Z-]*" || fail=1; \
+	done; exit $$fail
+
+eqcheck-routed:
+	@set -o pipefail; fail=0; for unit in $(PNR_UNITS); do \
+	  printf "%-18s routed: " $$unit; \
+	  netlist=$(PNR_DIR)/results/asap7/$$unit/base/6_final.v; \
+	  test -f $$netlist || { echo "no layout"; fail=1; continue; }; \
+	  cmp -s $(PNR_DIR)/results/asap7/$$unit/base/1_2_yosys.v $(BUILD)/synth/$$unit/$$unit.v \
+	    || { echo "layout older than the synthesized netlist"; fail=1; continue; }; \
+	  $(call EQ_RUN,$$unit,$$netlist,routed) | grep -o "Verdict: [A-Z-]*" || fail=1; \
+	done; exit $$fail
+
+# gate: the synthesized netlist from unknown state in the four-state simulator, through reset and idle,
+# then top-level tests on it behind a shell that takes the top's parameters
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TESTS ?= register_smoke worked_example full_capture
+GATE_DV_FILES ?= $(if $(wildcard $(DV_F)),-f $(DV_F),dv/tb/eph_regs_pkg.sv dv/tb/eph_tb_pkg.sv \
+  dv/model/eph_ref_pkg.sv $(filter-out %_pkg.sv,$(shell cat dv/tb/eph_tb.f)))
+GATE_SIM = $(POPPY) sim -nospecify +incdir+dv/tests rtl/eph_pkg.sv $(ASAP7_CELL_MODELS) -f $(MACRO_MODELS_F)
+
+gate: $(BUILD)/synth/eph_dmc/eph_dmc.v
+	mkdir -p $(BUILD)/gate
+	@$(GATE_SIM) $< dv/gate/eph_gate_reset_tb.sv --top eph_gate_reset_tb --seed 1 > $(BUILD)/gate/reset.log 2>&1 \
+	  && grep -q "^PASS" $(BUILD)/gate/reset.log && echo "gate reset: pass" \
+	  || { echo "gate reset: FAIL"; tail -20 $(BUILD)/gate/reset.log; exit 1; }
+	sed 's/^module eph_dmc(/module eph_dmc_gates(/' $< > $(BUILD)/gate/eph_dmc_gates.v
+	@for test in $(GATE_TESTS); do \
+	  $(GATE_SIM) $(BUILD)/gate/eph_dmc_gates.v dv/gate/eph_dmc_gate_shell.sv $(GATE_DV_FILES) --top eph_tb --seed 1 \
+	    +test=$$test > $(BUILD)/gate/$$test.log 2>&1 \
+	    && grep -q "^PASS" $(BUILD)/gate/$$test.log && echo "gate $$test: pass" \
+	    || { echo "gate $$test: FAIL"; tail -20 $(BUILD)/gate/$$test.log; exit 1; }; \
+	done
 
 # four-state run of the top-level tests
 test-4state:
