@@ -711,14 +711,15 @@ Registers
 ---------
 
 Registers are 32 bits at the offsets of ``sw/include/eph_dmc_regs.h``.
-Access types are RO read-only (writes are ignored), RW read-write, WO
-write-only (reads return 0), W1C write one to clear, and staging (read-write
+Access types are RO read-only (a write completes with PSLVERR), RW
+read-write, WO write-only (reads return 0), W1C write one to clear, and staging (read-write
 while unlocked).
 
 An access completes with PSLVERR in exactly these cases, and then changes
 nothing except CMD_ERROR where stated:
 
-* an unmapped offset, read or write (a read returns 0),
+* an unmapped or unaligned offset, read or write (a read returns 0),
+* a write to a read-only register,
 * a write to a staging register or the init table while they are locked,
 * a CMD write with zero or several bits set (CMD_ERROR is written),
 * a CMD write whose command is refused (CMD_ERROR is written).
@@ -773,10 +774,10 @@ Control and status
      - COUNTER_CLEAR
      - WO
      - 0
-     - writing 1 to bit 0 clears every counter
+     - any write clears every counter
 
-``STATE`` bits: INIT_DONE is set when the init table has been played and
-cleared when RUN_INIT starts. INIT_BUSY is high while it plays. LOSS is set
+``STATE`` bits: INIT_DONE is set when the init table has been played for
+the first time and stays set until reset. INIT_BUSY is high while it plays. LOSS is set
 by any dropped record and ORDER_ERROR by any order error, both until the next
 ARM. WRITES_BUSY is high while a capture or host write is in the write queue
 or its data has not left the DFI. PHY_READY mirrors ``dfi_init_complete``.
@@ -859,8 +860,9 @@ the working set in one cycle and sets TIMING_LOADED. The checks are:
      - Refused when any holds
    * - timing
      - tRC < tRAS + tRP, tRAS < tRCD, tCCD_L < tCCD_S, tRRD_L < tRRD_S,
-       tWTR_L < tWTR_S, tCL + 10 <= tCWL, any of tCL, tCWL, tRCD, tRP,
-       tCCD_S, tREFI equal to zero, tREFI <= tRFC
+       tWTR_L < tWTR_S, tCL + 10 <= tCWL, tCWL < 16, tCL < 8, tCL or
+       tCWL > 128, any of tRCD, tRP, tCCD_S, tREFI equal to zero,
+       tREFI <= tRFC
    * - refresh mode
      - refsb_enable set with fgr_mode 0
    * - buffer
@@ -970,7 +972,8 @@ RUN_INIT reads directly.
    * - 0x400 + 16n
      - INIT_TABLE(n), n = 0..63
      - word 0x0: cmd [3:0], bg [6:4], bank [9:8]; word 0x4: address or
-       data [17:0]; word 0x8: wait in DRAM clocks [15:0]; word 0xC unmapped
+       data [17:0]; word 0x8: wait in DRAM clocks [15:0]; word 0xC reads 0 and ignores
+       writes
      - 0
 
 Status and counters
@@ -1037,9 +1040,10 @@ reset.
      - largest refresh debt reached, in rounds
 
 Read latency is counted for every read burst answered OKAY, in cycles from
-its AR handshake to the first cycle with ``s_axi_rvalid`` high for it. ROW_HITS, ROW_MISSES and
+its AR handshake to the handshake of its first R beat. ROW_HITS, ROW_MISSES and
 ROW_CONFLICTS add up to the number of RD and WR commands issued for requests.
-COUNTER_CLEAR also clears ORDER_STREAMS and REF_MAX_POSTPONE.
+COUNTER_CLEAR also clears ORDER_STREAMS. REF_MAX_POSTPONE is cleared only by
+reset.
 
 Init, update and refresh
 ------------------------
