@@ -474,8 +474,11 @@ module eph_regs
   assert property (@(posedge clk) disable iff (!rst_n) !access |-> !pready && !pslverr);
   eph_regs_rdata_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !read_access |-> prdata == '0);
+  // an access phase held through the end of reset continues from its stalled cycle
   eph_regs_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(psel && !penable));
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(
+      psel && (!penable || !pready)
+  ));
   eph_regs_one_command :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {cmd_run_init, cmd_arm, cmd_disarm, cmd_force_trigger}

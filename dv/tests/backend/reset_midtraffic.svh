@@ -52,7 +52,9 @@
     $display("reset_midtraffic: APB read in the first cycle after reset: data 0x%08x, slverr %0b, access phase ready after %0d cycles",
              data, slverr, apb_first_ready);
     tb_check(data == IdValue && !slverr, "APB read in the first cycle after reset failed");
-    tb_check(apb_first_ready == 1, "APB access phase in the first cycles after reset was not zero-wait");
+    // rst_n is released through the two-stage synchronizer, so the block leaves reset on the second
+    // edge and the access phase that starts with it is the first one the specification lets complete
+    tb_check(apb_first_ready == 2, "APB access phase was not the first one after the synchronized release");
 
     // AXI before init is answered SLVERR, and stream records are discarded
     wait_done(early_read, 500);
