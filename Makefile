@@ -68,6 +68,21 @@ formal:
 	  grep -q "DONE (PASS" $(BUILD)/formal/$$(basename $$job .sby)/status || { echo "formal: $$job not proved"; exit 1; }; \
 	done
 
+# coverage: the top-level tests on a build with line and branch points
+coverage:
+	mkdir -p $(BUILD)/cov
+	$(VERILATOR) --binary $(VFLAGS) --coverage-line --coverage-user $(VLT_WAIVERS) -f $(RTL_F) -f $(DV_F) \
+	  --top-module eph_tb -Mdir $(BUILD)/cov/obj -o ../Veph_cov > $(BUILD)/cov/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/cov/build.log; exit 1; }
+	rm -f $(BUILD)/cov/*.dat
+	grep -v '^#' dv/tests/ci_tests.txt | grep -v '^zero_loss ' | while read -r name seed; do \
+	  [ -n "$$name" ] || continue; \
+	  $(BUILD)/cov/Veph_cov +test=$$name +seed=$$seed +verilator+coverage+file+$(BUILD)/cov/$$name.$$seed.dat \
+	    > $(BUILD)/cov/$$name.$$seed.log 2>&1 || echo "coverage: $$name failed, its points still count"; \
+	done
+	verilator_coverage --write-info $(BUILD)/cov/merged.info $(BUILD)/cov/*.dat
+	$(PYTHON) dv/coverage_summary.py $(BUILD)/cov/merged.info 90
+
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants
 
