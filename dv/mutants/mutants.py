@@ -16,6 +16,7 @@ import shutil
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
@@ -144,38 +145,43 @@ def apply(row, copy_root):
     return True
 
 
-def run(build, only, timeout):
+def run_row(row, build, timeout, jobs):
+    copy_root = os.path.join(build, f"m{row['id']}")
+    shutil.rmtree(copy_root, ignore_errors=True)
+    os.makedirs(copy_root)
+    if not apply(row, copy_root):
+        return row, "line is gone", 0.0
+    kind, name = row["test"].split(":")
+    target = [f"unit-{name}"] if kind == "unit" else ["sim-one", f"TEST={name}"]
+    make = ["make", "-s", "-C", copy_root, f"JOBS={jobs}"]
+    start = time.time()
+    build_run = subprocess.run(make + target, capture_output=True, text=True)
+    if build_run.returncode != 0:
+        return row, "build error (no kill)", time.time() - start
+    test_target = [f"test-unit-{name}"] if kind == "unit" else ["test-one", f"TEST={name}"]
+    try:
+        result = subprocess.run(make + ["-o", target[0]] + test_target, capture_output=True, text=True,
+                                timeout=timeout)
+        verdict = "killed" if result.returncode != 0 else "SURVIVED"
+    except subprocess.TimeoutExpired:
+        verdict = "time-out (no kill)"
+    return row, verdict, time.time() - start
+
+
+def run(build, only, timeout, parallel):
     rows = [row for row in read_table() if row["active"] == "yes" and (not only or row["id"] in only)]
     if not rows:
         print("mutants: no active rows")
         return 1
+    jobs = max(1, (os.cpu_count() or 2) // parallel)
     survivors = []
-    for row in rows:
-        copy_root = os.path.join(build, f"m{row['id']}")
-        shutil.rmtree(copy_root, ignore_errors=True)
-        os.makedirs(copy_root)
-        if not apply(row, copy_root):
-            print(f"mutant {row['id']}: line text has moved, row cannot run")
-            survivors.append(row["id"])
-            continue
-        kind, name = row["test"].split(":")
-        target = [f"unit-{name}"] if kind == "unit" else ["sim-one", f"TEST={name}"]
-        start = time.time()
-        build_run = subprocess.run(["make", "-s", "-C", copy_root] + target, capture_output=True, text=True)
-        if build_run.returncode != 0:
-            verdict = "build error (no kill)"
-        else:
-            test_target = [f"test-unit-{name}"] if kind == "unit" else ["test-one", f"TEST={name}"]
-            try:
-                result = subprocess.run(["make", "-s", "-C", copy_root, "-o", target[0]] + test_target,
-                                        capture_output=True, text=True, timeout=timeout)
-                verdict = "killed" if result.returncode != 0 else "SURVIVED"
-            except subprocess.TimeoutExpired:
-                verdict = "time-out (no kill)"
-        if verdict != "killed":
-            survivors.append(row["id"])
-        print(f"mutant {row['id']:>3} {row['unit']:<14} {row['test']:<28} {time.time() - start:5.0f}s  {verdict}")
-    print(f"mutants: {len(rows) - len(survivors)} of {len(rows)} killed")
+    with ThreadPoolExecutor(max_workers=parallel) as pool:
+        for row, verdict, elapsed in pool.map(lambda item: run_row(item, build, timeout, jobs), rows):
+            if verdict != "killed":
+                survivors.append(row["id"])
+            print(f"mutant {row['id']:>3} {row['unit']:<14} {row['test']:<28} {elapsed:5.0f}s  {verdict}",
+                  flush=True)
+    print(f"mutants: {len(rows) - len(survivors)} of {len(rows)} killed; not killed: {' '.join(survivors)}")
     return 1 if survivors else 0
 
 
@@ -189,11 +195,12 @@ def main():
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     if args.verb == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(os.path.abspath(args.build), args.only, args.timeout)
+    return run(os.path.abspath(args.build), args.only, args.timeout, args.parallel)
 
 
 if __name__ == "__main__":
