@@ -1049,7 +1049,8 @@ Init, update and refresh
 ------------------------
 
 After reset release the block raises ``dfi_init_start`` and holds it until
-``dfi_init_complete`` is seen high. RUN_INIT then plays INIT_LEN entries of
+``dfi_init_complete`` is seen high. It is low from the cycle after the first
+cycle with ``dfi_init_complete`` high. RUN_INIT then plays INIT_LEN entries of
 the init table in order, exactly as written. Each entry drives its command
 in one slot and waits its wait count in DRAM clocks before the next. The
 scheduler issues nothing while the table plays, and INIT_DONE is set when
@@ -1058,9 +1059,10 @@ the last wait has passed.
 On ``dfi_phyupd_req`` the scheduler stops issuing at once, also in the middle
 of a write drain. ``dfi_phyupd_ack`` is raised once no command is pending and
 the last data phase has passed, and held until the request drops, after
-which scheduling resumes. If the ack has not been raised within
-``phyupd_limit`` cycles, ``IRQ_UPDATE_TIMEOUT`` is raised and the ack still
-follows when the bus is quiet. When ``ctrlupd_interval`` is not zero, the
+which scheduling resumes. Take cycle r as the first cycle with
+``dfi_phyupd_req`` high. The ack is on time if it is high in some cycle up to
+r + ``phyupd_limit``. Otherwise ``IRQ_UPDATE_TIMEOUT`` is raised once for that
+request, and the ack still follows when the bus is quiet. When ``ctrlupd_interval`` is not zero, the
 block raises ``dfi_ctrlupd_req`` at that interval, quiesced in the same way,
 and drops it after ``dfi_ctrlupd_ack``. Refresh debt keeps growing during an
 update.
