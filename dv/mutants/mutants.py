@@ -130,8 +130,9 @@ def draw(count, seed):
 
 
 def apply(row, copy_root):
-    ignore = shutil.ignore_patterns("build", ".git", "obj_dir")
-    shutil.copytree(ROOT, copy_root, ignore=ignore, dirs_exist_ok=True)
+    # the copy is the committed tree, so edits in progress never reach a mutant
+    archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD"], capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", copy_root], input=archive, check=True)
     path = os.path.join(copy_root, row["file"])
     lines = open(path).read().split("\n")
     wanted = int(row["line"]) - 1
