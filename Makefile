@@ -13,7 +13,7 @@ MACRO_MODELS_F := rtl/asap7_macro_models.f
 DV_F := dv/dv.f
 VLT_WAIVERS := rtl/lint/waivers.vlt
 # the C++ is built without optimisation: the testbench's generated functions take many minutes at -O1
-VFLAGS := -Wall -Wno-fatal --timing --assert -O2 --x-assign unique --x-initial unique \
+VFLAGS := -Wall -Wno-fatal --timing --assert -O2 --x-assign unique --x-initial unique --x-initial-edge \
           --timescale 1ps/1ps --output-split 20000 --output-split-cfuncs 20000 \
           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --build-jobs $(JOBS)
 

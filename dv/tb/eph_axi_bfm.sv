@@ -234,9 +234,10 @@ module eph_axi_bfm
   // R and B channels, and reset
   always @(posedge clk) begin
     if (!rst_n) begin
-      if ((arvalid && arready) || (awvalid && awready) || (wvalid && wready))
+      // the edge at time 0 comes from the random start, before reset has acted
+      if ($time > 0 && ((arvalid && arready) || (awvalid && awready) || (wvalid && wready)))
         flag("address or write channel accepted a transfer while reset is applied");
-      if (rvalid || bvalid) flag("rvalid or bvalid while reset is applied");
+      if ($time > 0 && (rvalid || bvalid)) flag("rvalid or bvalid while reset is applied");
       foreach (reads[i]) begin
         reads[i].aborted = 1;
         finish_txn(reads[i]);

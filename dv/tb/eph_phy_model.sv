@@ -96,7 +96,7 @@ module eph_phy_model
 
     if (!rst_n) begin
       clear_expectations();
-      if (dfi_cmd != '0 || dfi_wrdata_en != '0 || dfi_rddata_en != '0)
+      if ($time > 0 && (dfi_cmd != '0 || dfi_wrdata_en != '0 || dfi_rddata_en != '0))
         flag("DFI command or data enable while reset is applied");
     end else begin
       for (int p = 0; p < DfiPhases; p++) begin
@@ -203,6 +203,20 @@ module eph_phy_model
       if (init_delay == 0) dfi_init_complete <= 1'b1;
     end
     if (!dfi_init_start) init_start_seen = 0;
+  end
+
+  // dfi_init_start low from the cycle after the first cycle with dfi_init_complete high
+  bit init_requested = 0;
+  bit init_complete_seen = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_requested = 0;
+      init_complete_seen = 0;
+    end else begin
+      if (init_complete_seen && dfi_init_start) flag("dfi_init_start high after dfi_init_complete");
+      if (dfi_init_start) init_requested = 1;
+      if (init_requested && dfi_init_complete) init_complete_seen = 1;
+    end
   end
 
   // controller update

@@ -294,7 +294,7 @@ module eph_tb #(
 
   // no port takes a transfer while reset is applied
   always @(posedge clk) begin
-    if (!rst_n && reset_checks) begin
+    if (!rst_n && reset_checks && $time > 0) begin
       if (apb_pready) tb_error("pready while reset is applied");
       if (s_axi_awready || s_axi_wready || s_axi_arready) tb_error("AXI ready while reset is applied");
       if (s_axi_bvalid || s_axi_rvalid) tb_error("AXI response valid while reset is applied");
