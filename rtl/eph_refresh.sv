@@ -150,8 +150,10 @@ module eph_refresh
   assign use_subbank = subbank_mode && (round_open || capturing_q);
   assign free_mask = ~round_done & ~busy_q;
 
-  // idle indices first; the busy one only once the round is urgent
-  assign pick_mask = (free_mask != '0) ? free_mask : (at_limit ? ~round_done : '0);
+  // Idle indices first, and the busy ones too once a refresh is owed. Capture stays in one
+  // index for longer than tREFI, and waiting for the limit would force an urgent refresh in the
+  // middle of its writes instead of letting the scheduler place it between hits.
+  assign pick_mask = (free_mask != '0) ? free_mask : ((at_limit || owed) ? ~round_done : '0);
 
   always_comb begin
     pick_index = '0;
@@ -172,7 +174,7 @@ module eph_refresh
     end else begin
       request_next.all = 1'b1;
       request_next.index = '0;
-      request = at_limit || (idle && may_pull_in) || (!capturing_q && owed);
+      request = at_limit || (idle && may_pull_in);
     end
   end
 

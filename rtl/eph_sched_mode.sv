@@ -30,6 +30,7 @@ module eph_sched_mode
 
     output logic mode_write,
     output logic read_armed,
+    output logic read_batch,
     output logic write_armed
 );
 
@@ -37,6 +38,7 @@ module eph_sched_mode
   logic [RqCountWidth-1:0] batch_left;
   logic batch_ready;
   logic hold_read;
+  logic hold_read_hit;
   logic hold_write;
   logic go_write;
   logic go_read;
@@ -45,11 +47,15 @@ module eph_sched_mode
   assign batch_ready = (read_wait_count >= RqCountWidth'(policy.batch_count)) ||
       (batch_timer >= policy.batch_time);
 
-  // read phase: the reads waiting at the switch and urgent read hits keep it
+  // read phase: the reads waiting at the switch and urgent read hits keep it. At the high
+  // watermark only batch reads with an open row keep it, because a batch read that lost its
+  // row would otherwise hold the phase until the age cap while capture overflows.
   assign hold_read = read_urgent_hit || (batch_left != '0 && read_wait_any);
+  assign hold_read_hit = read_urgent_hit || (batch_left != '0 && read_hit_count != '0);
   assign go_write = !mode_write && ((write_urgent_ready && !read_urgent_hit) ||
-      (!hold_read && ((wq_count >= WqCountWidth'(policy.wm_high)) ||
-      (!read_wait_any && write_any) || (write_armed && write_aged_any && !write_aged_miss))));
+      (!hold_read_hit && (wq_count >= WqCountWidth'(policy.wm_high))) ||
+      (!hold_read && ((!read_wait_any && write_any) ||
+      (write_armed && write_aged_any && !write_aged_miss))));
 
   // write phase: a read batch is armed at the low watermark or by an aged read, and the
   // switch waits until the armed reads have their rows open
@@ -59,6 +65,9 @@ module eph_sched_mode
   assign go_read = mode_write && (!write_any || read_urgent_ready ||
       (!hold_write && read_armed && read_wait_any &&
       ((read_hit_count >= RqCountWidth'(policy.batch_count)) || !read_miss_any)));
+
+  // reads of the current batch keep their banks reserved against aged writes
+  assign read_batch = !mode_write && batch_left != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

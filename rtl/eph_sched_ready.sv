@@ -24,11 +24,13 @@ module eph_sched_ready
     output logic [NumBanks-1:0] used_bank,
     output logic [NumBanks-1:0] reserve_bank,
     output logic [NumBanks-1:0] reserve_hit_bank,
+    output logic [NumBanks-1:0] senior_bank,
 
     input logic [NumBanks-1:0] hold_bank,
     input logic [NumBanks-1:0] current_bank,
     input logic [NumBanks-1:0] reserved_bank,
     input logic [NumBanks-1:0] reserved_hit_bank,
+    input logic [NumBanks-1:0] senior_reserved_bank,
 
     output logic [Depth-1:0] col_cand,
     output logic [Depth-1:0] row_cand,
@@ -43,6 +45,7 @@ module eph_sched_ready
   logic [Depth-1:0][BankBits-1:0] bank;
   logic [Depth-1:0][BankIndexBits-1:0] index;
   logic [Depth-1:0] reserving;
+  logic [Depth-1:0] senior;
 
   always_comb begin
     for (int entry = 0; entry < Depth; entry++) begin
@@ -50,6 +53,7 @@ module eph_sched_ready
       index[entry] = addr[entry].bank;
       reserving[entry] = pending[entry] &&
           (urgent[entry] || reserve_all || (reserve_aged && aged[entry]));
+      senior[entry] = pending[entry] && (urgent[entry] || aged[entry]);
     end
   end
 
@@ -59,11 +63,13 @@ module eph_sched_ready
     used_bank = '0;
     reserve_bank = '0;
     reserve_hit_bank = '0;
+    senior_bank = '0;
     for (int entry = 0; entry < Depth; entry++) begin
       if (pending[entry]) used_bank[bank[entry]] = 1'b1;
       if (pending[entry] && row_hit[entry]) hit_bank[bank[entry]] = 1'b1;
       if (reserving[entry] && !row_hit[entry]) reserve_bank[bank[entry]] = 1'b1;
       if (reserving[entry] && row_hit[entry]) reserve_hit_bank[bank[entry]] = 1'b1;
+      if (reserving[entry] && senior[entry] && !row_hit[entry]) senior_bank[bank[entry]] = 1'b1;
     end
   end
 
@@ -79,9 +85,13 @@ module eph_sched_ready
       pre_ok = open && !row_hit[entry] && pre_look[bank[entry]];
       held = hold_bank[bank[entry]] || reserved_hit_bank[bank[entry]];
 
+      // An aged hit yields its row only to an aged or urgent reservation. Armed reads would
+      // otherwise close the row of an old capture write, and the trace buffer stalls on its tag
+      // window behind that one write.
       col_cand[entry] = current && pending[entry] && row_hit[entry] && open &&
           col_look[bank[entry]] && !ref_urgent_index[index[entry]] &&
-          (!reserved_bank[bank[entry]] || reserving[entry]);
+          (!reserved_bank[bank[entry]] || reserving[entry] ||
+           (senior[entry] && !senior_reserved_bank[bank[entry]]));
 
       row_class[entry] = ClassOther;
       row_cand[entry] = 1'b0;
@@ -93,8 +103,10 @@ module eph_sched_ready
         row_cand[entry] = pending[entry] && !reserved_bank[bank[entry]] &&
             (act_ok || (pre_ok && !held));
       end else begin
+        // other-mode hits of this queue hold their row too, or two of its requests to one bank
+        // would close each other's rows until the mode changes
         row_cand[entry] = pending[entry] && !current_bank[bank[entry]] &&
-            !reserved_bank[bank[entry]] && (act_ok || (pre_ok && !held));
+            !reserved_bank[bank[entry]] && (act_ok || (pre_ok && !held && !hit_bank[bank[entry]]));
       end
     end
   end

@@ -89,6 +89,7 @@ module eph_scheduler
 
   logic mode_write;
   logic read_armed;
+  logic read_batch;
   logic write_armed;
 
   // second select stage registers
@@ -125,15 +126,18 @@ module eph_scheduler
   logic [NumBanks-1:0] wq_used_bank;
   logic [NumBanks-1:0] wq_reserve_bank;
   logic [NumBanks-1:0] wq_reserve_hit_bank;
+  logic [NumBanks-1:0] wq_senior_bank;
   logic [NumBanks-1:0] rq_hit_bank;
   logic [NumBanks-1:0] rq_used_bank;
   logic [NumBanks-1:0] rq_reserve_bank;
   logic [NumBanks-1:0] rq_reserve_hit_bank;
+  logic [NumBanks-1:0] rq_senior_bank;
+  logic [NumBanks-1:0] senior_reserved_bank;
   logic [NumBanks-1:0] hold_bank;
   logic [NumBanks-1:0] current_bank;
   logic [NumBanks-1:0] reserved_bank;
   logic [NumBanks-1:0] reserved_hit_bank;
-  logic [NumBanks-1:0] any_hit_bank;
+  logic [NumBanks-1:0] refresh_hold_bank;
   logic [WqDepth-1:0] wq_col_cand;
   logic [WqDepth-1:0] wq_row_cand;
   logic [WqDepth-1:0][1:0] wq_row_class;
@@ -189,10 +193,12 @@ module eph_scheduler
       .used_bank(wq_used_bank),
       .reserve_bank(wq_reserve_bank),
       .reserve_hit_bank(wq_reserve_hit_bank),
+      .senior_bank(wq_senior_bank),
       .hold_bank(hold_bank),
       .current_bank(current_bank),
       .reserved_bank(reserved_bank),
       .reserved_hit_bank(reserved_hit_bank),
+      .senior_reserved_bank(senior_reserved_bank),
       .col_cand(wq_col_cand),
       .row_cand(wq_row_cand),
       .row_class(wq_row_class)
@@ -207,7 +213,7 @@ module eph_scheduler
       .urgent(rq_urgent),
       .aged(rq_aged),
       .current(!mode_write),
-      .reserve_all(read_armed),
+      .reserve_all(read_armed || read_batch),
       .reserve_aged(1'b0),
       .bank_open(bank_open),
       .col_look(rd_look),
@@ -219,10 +225,12 @@ module eph_scheduler
       .used_bank(rq_used_bank),
       .reserve_bank(rq_reserve_bank),
       .reserve_hit_bank(rq_reserve_hit_bank),
+      .senior_bank(rq_senior_bank),
       .hold_bank(hold_bank),
       .current_bank(current_bank),
       .reserved_bank(reserved_bank),
       .reserved_hit_bank(reserved_hit_bank),
+      .senior_reserved_bank(senior_reserved_bank),
       .col_cand(rq_col_cand),
       .row_cand(rq_row_cand),
       .row_class(rq_row_class)
@@ -233,9 +241,12 @@ module eph_scheduler
   assign current_bank = mode_write ? wq_used_bank : rq_used_bank;
   assign reserved_bank = wq_reserve_bank | rq_reserve_bank;
   assign reserved_hit_bank = wq_reserve_hit_bank | rq_reserve_hit_bank;
-  assign any_hit_bank = wq_hit_bank | rq_hit_bank;
+  assign refresh_hold_bank = hold_bank | reserved_hit_bank;
+  assign senior_reserved_bank = wq_senior_bank | rq_senior_bank;
 
-  // refresh candidate
+  // A REFsb waits only for the current mode's hits and reserved hits, because other-mode hits
+  // would hold it, and every ACT to its index, until the next mode switch. A REFab stalls the
+  // whole bus, so it waits until no hit of either mode is left.
   always_comb begin
     logic [BankGroups-1:0] index_open;
     logic [BankIndexBits-1:0] index;
@@ -248,7 +259,7 @@ module eph_scheduler
     if (ref_valid && ref_req.all) begin
       if (bank_open != '0) begin
         ref_cand.cmd   = CmdPreab;
-        ref_cand.valid = preab_look && (ref_req.urgent || any_hit_bank == '0);
+        ref_cand.valid = preab_look && (ref_req.urgent || (wq_hit_bank | rq_hit_bank) == '0);
       end else begin
         ref_cand.cmd   = CmdRefab;
         ref_cand.valid = refab_look;
@@ -258,7 +269,7 @@ module eph_scheduler
         ref_cand.cmd = CmdPre;
         for (int group = BankGroups - 1; group >= 0; group--) begin
           bank = {index, BankGroupBits'(group)};
-          if (index_open[group] && pre_look[bank] && (ref_req.urgent || !any_hit_bank[bank])) begin
+          if (index_open[group] && pre_look[bank] && (ref_req.urgent || !refresh_hold_bank[bank])) begin
             ref_cand.valid = 1'b1;
             ref_cand.bank  = bank;
           end
@@ -442,6 +453,7 @@ module eph_scheduler
       .read_issue(col_issue_valid && !col_issue.write),
       .mode_write(mode_write),
       .read_armed(read_armed),
+      .read_batch(read_batch),
       .write_armed(write_armed)
   );
 
@@ -479,14 +491,20 @@ module eph_scheduler
     return valid && cmd inside {CmdRefsb, CmdRefab};
   endfunction
 
+  // While the hold is on, the second stage issues nothing, so its picks mask nothing. Masking
+  // them would make every pick alternate with a bubble, and a column and a row command that
+  // are both ready at release would then issue in different cycles.
+  logic s2_live;
+  assign s2_live = !hold;
+
   always_comb begin
-    bank_busy = row_banks(s2_wq_row.valid, s2_wq_row.cmd, s2_wq_row.bank) |
-        row_banks(s2_rq_row.valid, s2_rq_row.cmd, s2_rq_row.bank) |
-        row_banks(s2_ref.valid, s2_ref.cmd, s2_ref.bank) |
+    bank_busy = row_banks(s2_live && s2_wq_row.valid, s2_wq_row.cmd, s2_wq_row.bank) |
+        row_banks(s2_live && s2_rq_row.valid, s2_rq_row.cmd, s2_rq_row.bank) |
+        row_banks(s2_live && s2_ref.valid, s2_ref.cmd, s2_ref.bank) |
         row_banks(placed.row_valid, placed.row_cmd, placed.row_bank) |
         row_banks(placed_last.row_valid, placed_last.row_cmd, placed_last.row_bank);
     group_busy = '0;
-    if (s2_col.valid) begin
+    if (s2_live && s2_col.valid) begin
       bank_busy[s2_col.bank] = 1'b1;
       group_busy[s2_col.bank[BankGroupBits-1:0]] = 1'b1;
     end
@@ -504,11 +522,11 @@ module eph_scheduler
     end
     // with tCCD_S or tRRD_S over one cycle, a command after the one in the second stage can
     // never issue in the next cycle, and picking it would bubble the oldest candidate every time
-    col_busy = s2_col.valid && col_spacing_long;
-    act_busy = act_spacing_long && ((s2_wq_row.valid && s2_wq_row.act) ||
-                                    (s2_rq_row.valid && s2_rq_row.act) ||
-                                    (s2_ref.valid && s2_ref.cmd == CmdRefsb));
-    ref_busy = is_refresh(s2_ref.valid, s2_ref.cmd) || is_refresh(
+    col_busy = s2_live && s2_col.valid && col_spacing_long;
+    act_busy = s2_live && act_spacing_long && ((s2_wq_row.valid && s2_wq_row.act) ||
+                                               (s2_rq_row.valid && s2_rq_row.act) ||
+                                               (s2_ref.valid && s2_ref.cmd == CmdRefsb));
+    ref_busy = is_refresh(s2_live && s2_ref.valid, s2_ref.cmd) || is_refresh(
         placed.row_valid, placed.row_cmd) || is_refresh(placed_last.row_valid, placed_last.row_cmd);
   end
 
@@ -777,6 +795,13 @@ module eph_scheduler
       .col_class(col_class)
   );
 
+  // The refresh unit may raise the urgent bit on the edge that places the refresh, so the echo
+  // takes that bit from the request it answers instead of from a flop.
+  logic ref_done_all;
+  logic [BankIndexBits-1:0] ref_done_index;
+
+  assign ref_done = '{all: ref_done_all, index: ref_done_index, urgent: ref_req.urgent};
+
   // issue registers; the DFI command comes straight from these flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -786,7 +811,8 @@ module eph_scheduler
       bank_evt_valid <= 1'b0;
       bank_evt <= '0;
       ref_done_valid <= 1'b0;
-      ref_done <= '0;
+      ref_done_all <= 1'b0;
+      ref_done_index <= '0;
       evt <= '0;
       placed <= '0;
       placed_last <= '0;
@@ -830,7 +856,10 @@ module eph_scheduler
       bank_evt.row <= chosen_row.row;
 
       ref_done_valid <= row_ok && engine_row_cmd inside {CmdRefsb, CmdRefab};
-      if (row_ok && engine_row_cmd inside {CmdRefsb, CmdRefab}) ref_done <= ref_req;
+      if (row_ok && engine_row_cmd inside {CmdRefsb, CmdRefab}) begin
+        ref_done_all   <= ref_req.all;
+        ref_done_index <= ref_req.index;
+      end
 
       placed.col_valid <= col_ok;
       placed.col_write <= s2_col.write;
