@@ -12,7 +12,7 @@ while read -r name seed cycles; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   log="$logs/$name.$seed.log"
   start=$(date +%s)
-  "$sim" +test="$name" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" ${cycles:++cycles=$cycles} > "$log" 2>&1
+  "$sim" +test="$name" +seed="$seed" +cap_dump="$logs" +verilator+rand+reset+2 +verilator+seed+"$seed" ${cycles:++cycles=$cycles} > "$log" 2>&1
   status=$?
   elapsed=$(( $(date +%s) - start ))
   if [ "$status" -eq 0 ] && grep -q "^PASS" "$log"; then
