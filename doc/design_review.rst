@@ -4,9 +4,11 @@ Design review
 The architecture was reviewed before design work began. The reviewers had
 only the requirements and the plan, and reported only faults they could show
 with a failing case. Every finding was fixed in the architecture, and the
-fixes are part of the interface and architecture documents. Tests marked
-planned are written from the specification and had not been run when this
-table was last updated.
+fixes are part of the interface and architecture documents. Every test
+named below runs in ``make test`` unless it is marked as not yet written.
+Two of them fail: zero_loss (records are still lost at the zero-loss load)
+and hit_conflict_latency (its stimulus misses two slots, while every measured
+latency is exact). Both are in the known issues.
 
 First review
 ------------
@@ -30,7 +32,7 @@ First review
        reserves its bank and gets its PRE and ACT in the current phase. An
        urgent request switches mode only once its column command can be
        legal.
-     - zero_loss, starvation (planned)
+     - zero_loss, starvation
    * - R2
      - A write phase entered with no read waiting ends at the first read, so
        every 46-clock turnaround carries one read and the spare bus is
@@ -38,7 +40,7 @@ First review
      - high
      - Read mode starts only when a read batch is ready (batch count or batch
        time).
-     - zero_loss, utilization (planned)
+     - zero_loss, utilization
    * - R3
      - A capture write held at a busy bank while 64 younger writes complete
        lets tag T+64 set bit T, and old completions after a re-ARM set bits
@@ -47,7 +49,7 @@ First review
      - A burst is handed over only while it is under 64 ahead of the
        committed one. ARM waits for the previous capture's writes and clears
        the bitmap.
-     - full_capture, rearm (planned); ordering model (run, passes, and finds
+     - full_capture, rearm; ordering model (run, passes, and finds
        both cases with the fix removed)
    * - R4
      - Normal-mode tREFI and tRFC with REFsb are illegal in DDR5, which
@@ -55,7 +57,7 @@ First review
      - high
      - FGR timing set, a refresh mode field, LOAD_TIMING refuses REFsb in
        normal mode, tCCD_L_WR added.
-     - apb_errors, random_traffic, refresh_limit_midburst (planned)
+     - apb_errors, random_traffic, refresh_limit_midburst
    * - R5
      - An urgent PREab and a RD to an open bank are picked in one cycle and
        both pass the check against the old state, so the RD meets a closed
@@ -64,7 +66,7 @@ First review
      - The issue check compares the row command with the same cycle's column
        command and bubbles the PRE, PREab or REF. Column candidates of an
        urgent refresh are masked from the ready stage on.
-     - refresh_limit_midburst (planned); pipeline model (run, passes, and
+     - refresh_limit_midburst; pipeline model (run, passes, and
        finds the case with the fix removed)
    * - R6
      - Under a burst against a half-rate drain, every freed slot goes to a
@@ -73,7 +75,7 @@ First review
      - medium
      - One episode until 8 slots are free, one marker per episode, and a
        holding register for the record that arrives with the marker.
-     - overflow_marker (planned)
+     - overflow_marker
    * - R7
      - Readiness for the next cycle plus two select stages issues a
        conflict's ACT one cycle late, so the conflict measures 120 to 126
@@ -81,7 +83,7 @@ First review
      - high
      - The ready stage looks ahead by the ready-to-issue depth, and the
        exact check with a bubble stays at issue.
-     - hit_conflict_latency (planned)
+     - hit_conflict_latency
    * - R8
      - A REFab under writes idles the bus for 580 to 900 clocks, which eats
        the FIFO margin at 512-cycle skew and delays a read by about 890
@@ -90,34 +92,34 @@ First review
      - REFsb only to idle indices under capture, pull-in of the next index,
        postponement limit at least 2, age cap at most about 900, and a
        stated longest PHY update.
-     - zero_loss (planned)
+     - zero_loss
    * - R9
      - The merger's empty-node bound chained three 64-bit compares in one
        cycle, about 4 ns against 1.667 ns.
      - medium
      - Each node registers the bound it presents.
-     - merger formal proof, synthesis timing of the merger (planned)
+     - merger formal proof, synthesis timing of the merger
    * - R10
      - RD A in slot 0 and ACT D in slot 1 collide, because ACT, RD, WR, MRR
        and MRW take two CA clocks.
      - high
      - Slot placement keeps the slot after a two-clock command free, across
        the cycle boundary too.
-     - worked_example, PHY model check in every test (planned)
+     - worked_example, PHY model check in every test
    * - R11
      - A record with flags 0xA501 was stored as 0x0301 because controller
        fields overwrote flag bits.
      - medium
      - Records are stored bit for bit. Markers use source 0xFFFF and carry
        the stream index in their payload.
-     - flags_bit_exact (planned)
+     - flags_bit_exact
    * - R12
      - A read blocked until no write to its line remains stays blocked when
        a second write arrives, reaches the age cap and locks the scheduler.
      - high
      - The read is blocked on the one youngest matching write found at
        lookup. A blocked read is neither urgent nor waiting for mode choice.
-     - partial_write_order (planned); ordering model (run, passes, and finds
+     - partial_write_order; ordering model (run, passes, and finds
        the hang with the fix removed)
 
 Second review
@@ -161,7 +163,7 @@ after ARM. Covered by rearm.
 
 S6. A 33-bit pointer read as two 32-bit words during capture could be torn
 between the two reads. Reading a ``_LO`` word now latches its ``_HI`` word.
-Covered by host_upload.
+Covered by apb_errors.
 
 Model findings
 --------------
@@ -186,14 +188,14 @@ in the specification before RTL.
      - high
      - A lookup treats a write issuing in the same cycle as issued, and a
        pin on that edge keeps the entry.
-     - ordering model (run); lookup_meets_issue (planned)
+     - ordering model (run); lookup_meets_issue (planned, not yet written)
    * - M2
      - Two reads forward from one full-mask write. With a single pin bit the
        first copy unpins the entry, which is freed and reused before the
        second copy.
      - high
      - The pin is a count, and the entry is freed when it returns to zero.
-     - ordering model (run); forward_pin_count (planned)
+     - ordering model (run); forward_pin_count (planned, not yet written)
    * - M3
      - An urgent write and an urgent read to two rows of one bank take turns
        precharging each other's row, and the mode flips every cycle, so
@@ -203,4 +205,4 @@ in the specification before RTL.
      - A bank holds one reservation, the oldest urgent request first. The
        oldest urgent request decides the mode, which is held until its
        column command has issued.
-     - pipeline model (run); urgent_pair_one_bank (planned)
+     - pipeline model (run); urgent_pair_one_bank (planned, not yet written)

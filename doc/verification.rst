@@ -49,7 +49,9 @@ or PHY model error, any mismatch with the reference model, or a timeout.
 Tests
 -----
 
-All tests below are planned. None had been run when this plan was written.
+Every test below runs in ``make test`` from ``dv/tests/ci_tests.txt`` on a
+fixed seed, except those marked as not yet written. The tests in
+``dv/tests/known_failing.txt`` fail and are listed in the known issues.
 
 .. list-table::
    :header-rows: 1

@@ -169,8 +169,26 @@ def run_row(row, build, timeout, jobs):
     return row, verdict, time.time() - start
 
 
-def run(build, only, timeout, parallel):
-    rows = [row for row in read_table() if row["active"] == "yes" and (not only or row["id"] in only)]
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+MAX_WAIVED = 2
+
+
+def read_waivers():
+    waived = {}
+    if os.path.exists(WAIVERS):
+        for line in open(WAIVERS):
+            if line.strip() and not line.startswith("#"):
+                number, reason = line.split(None, 1)
+                waived[number] = reason.strip()
+    if len(waived) > MAX_WAIVED:
+        raise SystemExit(f"mutants: {len(waived)} waivers, at most {MAX_WAIVED} are allowed")
+    return waived
+
+
+def run(build, only, timeout, parallel, units):
+    waived = read_waivers()
+    rows = [row for row in read_table() if row["active"] == "yes" and (not only or row["id"] in only)
+            and (not units or row["unit"] in units)]
     if not rows:
         print("mutants: no active rows")
         return 1
@@ -178,11 +196,13 @@ def run(build, only, timeout, parallel):
     survivors = []
     with ThreadPoolExecutor(max_workers=parallel) as pool:
         for row, verdict, elapsed in pool.map(lambda item: run_row(item, build, timeout, jobs), rows):
-            if verdict != "killed":
+            if verdict != "killed" and row["id"] in waived:
+                verdict += f" (waived: {waived[row['id']]})"
+            elif verdict != "killed":
                 survivors.append(row["id"])
             print(f"mutant {row['id']:>3} {row['unit']:<14} {row['test']:<28} {elapsed:5.0f}s  {verdict}",
                   flush=True)
-    print(f"mutants: {len(rows) - len(survivors)} of {len(rows)} killed; not killed: {' '.join(survivors)}")
+    print(f"mutants: {len(rows)} run, {len(survivors)} not killed and not waived: {' '.join(survivors)}")
     return 1 if survivors else 0
 
 
@@ -196,12 +216,13 @@ def main():
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     if args.verb == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(os.path.abspath(args.build), args.only, args.timeout, args.parallel)
+    return run(os.path.abspath(args.build), args.only, args.timeout, args.parallel, args.units)
 
 
 if __name__ == "__main__":

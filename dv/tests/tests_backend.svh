@@ -9,6 +9,7 @@
 `include "backend/refresh_limit_midburst.svh"
 `include "backend/review_cases.svh"
 `include "backend/reset_midtraffic.svh"
+`include "backend/update_cases.svh"
 
   `EPH_TEST(model_selftest)
   `EPH_TEST(register_smoke)
@@ -21,3 +22,6 @@
   `EPH_TEST(phyupd_capture_upload)
   `EPH_TEST(urgent_read_write_stream)
   `EPH_TEST(reset_midtraffic)
+  `EPH_TEST(update_timeout)
+  `EPH_TEST(ctrlupd_interval)
+  `EPH_TEST(reset_state)

@@ -1,0 +1,83 @@
+# Ephraim-DMC
+
+Ephraim-DMC is a capture-memory controller for one 32-bit DDR5-4800 subchannel. It merges eight
+timestamped probe streams into one time-ordered trace, writes the trace into a circular buffer in
+DRAM, and serves an AXI4 port from which the host uploads the buffer while capture runs. A
+reordering FR-FCFS scheduler drives a DFI-style 1:4 interface. The block runs on one 600 MHz clock,
+a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
+
+```
+ streams 0..7 ──► ingress ──► merger ──► trace buffer ──┐
+ (valid, record,   (64-record   (8-way      (bursts, trigger,│
+  heartbeat)        FIFOs)       tree)       committed ptr)  ▼
+                                                     write queue ◄── AXI writes
+ AXI4 ◄──► AXI port ──► read queue ◄── forwarding ──►   (64 x 64 B)
+  ▲            ▲            │                               │
+  │      return buffer      ▼                               ▼
+  │       (32 x 64 B) ◄─ data path ◄── scheduler + timing engine ◄── refresh
+  │            ▲            │               │                      ◄── init, PHY update
+ APB ─► registers           ▼               ▼
+                      DFI write/read data   DFI commands (4 slots per cycle)
+```
+
+## Features
+
+- Eight stream ports without ready, each with a 64-record FIFO, order-error checks, loss episodes
+  with one loss marker each, and a heartbeat bound.
+- A pipelined tree of 2-way merge nodes that emits one record per cycle in stable
+  (timestamp, stream) order.
+- A trace buffer manager with pre- and post-trigger accounting, stream and forced triggers, the
+  exact trigger address, and a committed pointer that advances over the contiguous prefix of
+  completed capture writes.
+- A 256-bit AXI4 subordinate (16 IDs, 32 reads and 16 writes outstanding, INCR and WRAP) with
+  forwarding from the write data buffer.
+- A 64-entry write queue and a 32-entry read queue with XOR bank hashing and row-hit bits, an
+  FR-FCFS scheduler with read/write batching, conflict reservation and an age cap, and a timing
+  engine that places each command in the earliest legal DRAM clock of the four.
+- REFab and REFsb (fine-granularity mode) in rounds, with postponement and pull-in.
+- An init table player, PHY- and controller-initiated update handshakes, and APB registers with
+  counters and an interrupt. The C register header is `sw/include/eph_dmc_regs.h`.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | the RTL, with `eph_dmc.f` (flop RAMs) and `eph_dmc_asap7.f` (RAMs on the ASAP7 register file macros) |
+| `dv/` | testbench, reference model, unit testbenches, mutant table and scripts |
+| `formal/` | SymbiYosys harnesses |
+| `model/` | Murphi protocol models |
+| `doc/` | interface specification, architecture, design review, verification plan, known issues |
+| `syn/` | timing constraints and layout settings |
+| `sw/` | register header |
+| `tools/` | everything that names the in-house synthesis, simulation, layout and equivalence tools (see `tools/README.rst`) |
+
+## Running
+
+`make check` runs the checks of every landing: `lint`, `test`, `elab` and `mutants-ci` (the mutants
+of the units with testbenches of their own). CI calls it through `.ci/run`. Other targets are
+`coverage`, `formal`, `mutants` (every row), `model`, `synth`, `pnr`, `eqcheck` and `gate`.
+
+## Measured results
+
+Figures from the last runs of this revision. Targets are the requirements'; a miss is listed in
+`doc/known_issues.rst`.
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Lossless capture at 2/3 record per cycle for 200,000 cycles with host reads, refresh and PHY updates | zero loss, exact order | **missed**: 1,395 records lost (zero_loss) | `make test` |
+| Host read latency under the zero-loss load | at most 1,024 cycles | 928 cycles maximum (zero_loss) | `make test` |
+| Data-bus utilization on capture alone, 100,000 DRAM clocks, refresh included | at least 85% | 100.0% (utilization) | `make test` |
+| Isolated read hit, RD slot to first read enable | 40 DRAM clocks | 40 from each of the four slots (scheduler testbench) | `make test` |
+| Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (scheduler testbench) | `make test` |
+| Worked example of the reference documents | RD A, RD C, then B with D's ACT first | as required (worked_example, scheduler testbench) | `make test` |
+| Clock at the slow corner | 600 MHz (1,667 ps) | **missed** by 192 ps, scheduler select stage | `make synth` |
+| RTL line and branch coverage of the top-level tests | 90% | 97.3% lines, 96.7% branches | `make coverage` |
+
+Other runs: the merger's bounded proof (order, no loss or duplication, depth 14) and the timing
+engine's (per-bank legality, depth 16) pass (`make formal`); both protocol models pass, at about
+one million states each (`make model`); 26 top-level tests run in `make test`, of which three are
+listed as known failures. Synthesis, unit layouts, equivalence and the gate-level reset check are
+described in `tools/README.rst`.
+
+The simulator is Verilator 5.052. The in-house tools for synthesis, layout, four-state simulation
+and equivalence are named only in `tools/`.
