@@ -20,7 +20,10 @@ module eph_ram_asap7 #(
   localparam int unsigned PaddedWidth = Tiles * MacroWidth;
 
   logic [PaddedWidth-1:0] write_padded;
+  // the last tile's padding bits are never read
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PaddedWidth-1:0] read_padded;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [MacroAddrWidth-1:0] write_index;
   logic [MacroAddrWidth-1:0] read_index;
 
