@@ -74,8 +74,9 @@ Figures from the last runs of this revision. Targets are the requirements'; a mi
 | RTL line and branch coverage of the top-level tests | 90% | 97.3% lines, 96.7% branches | `make coverage` |
 
 Other runs: the merger's bounded proof (order, no loss or duplication, depth 14) and the timing
-engine's (per-bank legality, depth 16) pass (`make formal`); both protocol models pass, at about
-one million states each (`make model`); 26 top-level tests run in `make test`, of which three are
+engine's (per-bank legality, depth 16) pass (`make formal`); the mutant table kills 20 of its 28
+building rows, with two waived and six surviving (`make mutants`); both protocol models pass, at about
+one million states each (`make model`); 29 top-level tests run in `make test`, of which four are
 listed as known failures. Synthesis, unit layouts, equivalence and the gate-level reset check are
 described in `tools/README.rst`.
 
