@@ -14,7 +14,7 @@ ASAP7_MACRO_LIBS := $(foreach m,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(m).lib)
 MACRO_BOXES := $(foreach m,$(ASAP7_MACROS),--blackbox $(m))
 FOUR_STATE_TESTS ?= smoke
 
-.PHONY: elab synth synth-units pnr pnr-report eqcheck eqcheck-routed gate test-4state
+.PHONY: elab synth synth-units pnr pnr-report equiv equiv-routed gate test-4state
 
 # elab: no latch, loop, undriven or multiply driven net in either build
 elab:
@@ -60,7 +60,7 @@ PNR_FLOW = $(MAKE) -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/c
   OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(JOBS) POST_FINAL_REPORT_TCL=$(CURDIR)/syn/corner_report.tcl
 
 pnr: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u).log)
-	@failed=0; $(MAKE) --no-print-directory eqcheck-routed || failed=1; \
+	@failed=0; $(MAKE) --no-print-directory equiv-routed || failed=1; \
 	$(MAKE) --no-print-directory pnr-report || failed=1; exit $$failed
 
 # a unit's result folders are removed first, since the flow would rerun only some of its stages
@@ -87,20 +87,20 @@ pnr-report:
 	  [ "$$drc" = 0 ] && [ "$$5" = 0 ] || fail=1; \
 	done; exit $$fail
 
-# eqcheck: synthesized netlists against the RTL; eqcheck-routed: the layouts' netlists
+# equiv: synthesized netlists against the RTL; equiv-routed: the layouts' netlists
 EQ_UNITS ?= $(SYNTH_UNITS) eph_dmc
 # the top's reset synchronizer drives the clears, and its stages have no partner register in the
 # reference, so the pulse rule is off for the whole design
 EQ_RUN = EQCHECK=$(EQCHECK) EQCHECK_KEYS="$$([ $(1) = eph_dmc ] && echo 'control_rule: off')" tools/eqcheck_job.sh $(1) $(BUILD)/synth/$(1) $(2) $(BUILD)/eqcheck/$(1)/$(3) $(ASAP7_SLOW_LIBS) \
   $(ASAP7_MACRO_LIBS)
 
-eqcheck: synth
+equiv: synth
 	@set -o pipefail; fail=0; for unit in $(EQ_UNITS); do \
 	  printf "%-18s synthesized: " $$unit; \
 	  $(call EQ_RUN,$$unit,$(BUILD)/synth/$$unit/$$unit.v,synth) | grep -o "Verdict: [A-Z-]*" || fail=1; \
 	done; exit $$fail
 
-eqcheck-routed:
+equiv-routed:
 	@set -o pipefail; fail=0; for unit in $(PNR_UNITS); do \
 	  printf "%-18s routed: " $$unit; \
 	  netlist=$(PNR_DIR)/results/asap7/$$unit/base/6_final.v; \
