@@ -94,7 +94,7 @@ Checks not run in CI
        row.
    * - four-state simulation, gate level, layout, equivalence
      - Release targets (``make test-4state``, ``make gate``, ``make pnr``,
-       ``make eqcheck``), run by hand. The gate-level check ran in the
+       ``make equiv``), run by hand. The gate-level check ran in the
        four-state simulator, not in Icarus, because Icarus cannot read the
        configuration struct's constant in the package.
 

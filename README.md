@@ -55,7 +55,7 @@ a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
 
 `make check` runs the checks of every landing: `lint`, `test`, `elab` and `mutants-ci` (the mutants
 of the units with testbenches of their own). CI calls it through `.ci/run`. Other targets are
-`coverage`, `formal`, `mutants` (every row), `model`, `synth`, `pnr`, `eqcheck` and `gate`.
+`coverage`, `formal`, `mutants` (every row), `model`, `synth`, `pnr`, `equiv` and `gate`.
 
 ## Measured results
 
