@@ -48,8 +48,9 @@ Failing tests and missed targets
        RD in slot 3. The stimulus needs a primer that ends in those slots. The
        scheduler's unit testbench does measure all four slots and passes.
    * - timing closure at 600 MHz
-     - Synthesis of the full design at the slow corner misses by 192 ps
-       (``make synth``). The scheduler's first select stage (in-flight masks,
+     - Synthesis of the full design at the slow corner missed by 192 ps
+       (``make synth``, run before the scheduler's last fix round and not
+       repeated since). The scheduler's first select stage (in-flight masks,
        the 64-entry age pick and the bank state lookup) is the failing path,
        at -145 ps alone and -324 ps after layout of the unit. Two attempts
        were made in this round. The write data FIFO to write queue path
@@ -79,6 +80,7 @@ Checks not run in CI
    * - coverage
      - ``make coverage`` runs outside ``make check`` for its run time. It
        measured 97.3% of RTL lines and 96.7% of branches over the top-level
+       tests, before the scheduler's last fix round and the three newest
        tests. The test plan's cover points are not yet written as
        covergroups, so ``--coverage-user`` collects none.
    * - formal

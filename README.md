@@ -70,8 +70,8 @@ Figures from the last runs of this revision. Targets are the requirements'; a mi
 | Isolated read hit, RD slot to first read enable | 40 DRAM clocks | 40 from each of the four slots (scheduler testbench) | `make test` |
 | Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (scheduler testbench) | `make test` |
 | Worked example of the reference documents | RD A, RD C, then B with D's ACT first | as required (worked_example, scheduler testbench) | `make test` |
-| Clock at the slow corner | 600 MHz (1,667 ps) | **missed** by 192 ps, scheduler select stage | `make synth` |
-| RTL line and branch coverage of the top-level tests | 90% | 97.3% lines, 96.7% branches | `make coverage` |
+| Clock at the slow corner | 600 MHz (1,667 ps) | **missed** by 192 ps, scheduler select stage (run before the scheduler's last fix round, not repeated) | `make synth` |
+| RTL line and branch coverage of the top-level tests | 90% | 97.3% lines, 96.7% branches (run before the scheduler's last fix round and the three newest tests) | `make coverage` |
 
 Other runs: the merger's bounded proof (order, no loss or duplication, depth 14) and the timing
 engine's (per-bank legality, depth 16) pass (`make formal`); the mutant table kills 20 of its 28
