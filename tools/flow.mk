@@ -18,7 +18,7 @@ FOUR_STATE_TESTS ?= smoke
 
 # elab: no latch, loop, undriven or multiply driven net in either build
 elab:
-	@for tool in $(GATESYN); do command -v $$tool > /dev/null || { echo "elab: $$tool not found"; exit 1; }; done
+	@command -v $(GATESYN) > /dev/null || { echo "elab: $(GATESYN) not found"; exit 1; }
 	mkdir -p $(BUILD)/elab
 	$(GATESYN) lint --top eph_dmc --rules chip --no-latches -f $(RTL_F) > $(BUILD)/elab/flops.log 2>&1 || { cat $(BUILD)/elab/flops.log; exit 1; }
 	$(GATESYN) lint --top eph_dmc --rules chip --no-latches $(MACRO_BOXES) -f $(RTL_MACRO_F) -f $(MACRO_MODELS_F) > $(BUILD)/elab/macros.log 2>&1 || { cat $(BUILD)/elab/macros.log; exit 1; }
