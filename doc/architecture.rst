@@ -46,9 +46,10 @@ Units
    * - timing engine
      - ``eph_timing_engine``
      - bank, bank-group and rank timers, four-ACT window, slot placement
-   * - refresh
-     - ``eph_refresh``
-     - refresh debt in rounds, REFsb and REFab choice, postpone and pull-in
+   * - refresh and power
+     - ``eph_refresh``, ``eph_power``
+     - refresh debt in rounds, REFsb and REFab choice, postpone and pull-in,
+       power-down and self-refresh states
    * - init and PHY update
      - ``eph_init_seq``
      - init table player, DFI init, PHY and controller update handshakes,
@@ -117,8 +118,8 @@ Trace buffer manager
 ~~~~~~~~~~~~~~~~~~~~
 
 The manager counts records from ARM, pairs them into bursts and hands each
-burst to the write queue with its 512-bit line, burst address and a 6-bit
-capture tag (the burst's sequence number modulo 64). The address advances by
+burst to the write queue with its 512-bit line, burst address and an 8-bit
+capture tag (the burst's sequence number modulo 256). The address advances by
 one burst and wraps at ``base + size`` by compare and reload, without
 division. The trigger search, FORCE_TRIGGER latch and post-trigger count
 follow the interface document. At stop, a held single record is written as a
@@ -127,12 +128,20 @@ half burst.
 Completions arrive in DFI order, which differs from tag order because the
 scheduler reorders writes. They are matched to bursts by tag, never by write
 queue entry, because an entry is freed when its data is read for the DFI and
-can hold another write by the time the last data phase leaves. A 64-bit bitmap, indexed by tag, records completed
-bursts, and the committed burst count advances over set bits from its current
-position, clearing each. A burst is handed to the queue only while its
-sequence number is less than 64 ahead of the committed count, so two bursts in
-flight never share a tag. ARM waits for every capture write of the previous
-capture, then clears the bitmap.
+can hold another write by the time the last data phase leaves. The capture
+tag is 8 bits, the burst's sequence number modulo 256. A 256-bit bitmap,
+indexed by tag, records completed bursts, and the committed burst count
+advances over set bits from its current position, one bit a cycle, clearing
+each. Completions come at most one every two cycles, so the pointer keeps up.
+A burst is handed to the queue only while its sequence number is less than
+256 ahead of the committed count, so two bursts in flight never share a tag.
+
+The window is four times the write queue depth, so it bounds the pointer's
+bookkeeping and not capture's progress. With 64 queue entries, the window
+fills only when one capture write waits while 192 younger ones complete,
+about 580 cycles at the zero-loss rate, and the capture age cap (below)
+issues that write long before. ARM waits for every capture write of the
+previous capture, then clears the bitmap.
 
 Host path
 ---------
@@ -160,6 +169,17 @@ row of the age matrix, which entries are older. A write whose burst address
 matches an older unissued write is not pending until that write issues, so
 writes to one address issue in insert order. An entry is freed when its data
 has been read for the DFI and its pin count is zero.
+
+Every entry of either queue counts its age in cycles from insert. It is
+aged at ``conflict_threshold`` and urgent at ``age_cap``. A capture write is
+also urgent at ``capture_age_cap``, which is far below ``age_cap``, so the
+oldest capture write cannot wait out a read batch or a reservation and the
+write queue drains before the stream FIFOs lose their headroom. The per-entry
+insert pick, age counter, aged and urgent flags and row-hit update are one
+module (``eph_queue_status``) shared by both queues.
+
+The write queue also reports ``capture_index_busy``, the bank indices that
+hold a queued capture write, for the refresh unit.
 
 Read queue and forwarding
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -216,35 +236,98 @@ current mode does not use, and to banks that the request holds.
 Modes and batches
 ~~~~~~~~~~~~~~~~~
 
-Writes are batched between watermarks. The scheduler enters write mode when
-the write queue reaches ``wm_high``, when no read is waiting and writes are,
-or when an urgent write forces it. It returns to read mode when the write
-queue is at or below ``wm_low`` and a read batch is ready, when the write
-queue is empty, or when an urgent read forces it. A read batch is ready when
+The mode is an explicit state machine with two states, Read and Write. The
+state names the queue whose row hits take column commands (rule 1). Row
+commands for either queue go on in both states, as stated above, so the
+target of a switch normally has its rows open before the switch.
+
+Three terms are used below. A ready hit is a pending request, not blocked,
+whose bank is open on its row, whose bank is not reserved by a request for
+another row, and whose bank index has no urgent refresh. A phase column is a
+column command issued since the last switch. ``switch_ok`` is true once the
+current phase has issued at least one column command, so the mode never
+switches twice without a column command between.
+
+.. list-table:: Write to Read
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Exit
+     - Condition (each also needs ``switch_ok`` and a read ready hit)
+     - Bound it gives
+   * - W1 urgent
+     - an urgent read is a ready hit
+     - urgent read issued within the urgent bound
+   * - W2 batch
+     - the write queue is at or below ``wm_low`` and a read batch is ready
+     - read waits at most a batch plus the drain to ``wm_low``
+   * - W3 drained
+     - no write is pending
+     - the bus never waits on an empty write queue
+   * - W4 starved
+     - no write column command for ``ModeIdleCycles`` (16) cycles
+     - the bus is never idle past 16 cycles while a read hit waits
+
+.. list-table:: Read to Write
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Exit
+     - Condition (each also needs ``switch_ok`` and a write ready hit)
+     - Bound it gives
+   * - R1 urgent
+     - an urgent write (``age_cap``, or ``capture_age_cap`` for capture) is a
+       ready hit
+     - capture write issued within the capture age cap and the urgent bound
+   * - R2 batch done
+     - every read counted into the batch at entry has issued
+     - one read batch per read phase
+   * - R3 high watermark
+     - the write queue is at or above ``wm_high``
+     - the write queue cannot overflow behind a long batch
+   * - R4 drained
+     - no read is pending
+     - the bus never waits on an empty read queue
+   * - R5 starved
+     - no read column command for ``ModeIdleCycles`` cycles
+     - the bus is never idle past 16 cycles while a write hit waits
+
+When several exits hold, the first row of its table names the exit for the
+counters. The batch count taken at the Write-to-Read switch is the number of
+reads then pending and not blocked. A read batch is ready when
 ``batch_count`` reads wait or the oldest waiting read has waited
 ``batch_time`` cycles, counting only reads that are not blocked.
 
-Reads reserve banks only as one batch. The batch is taken when the write
-queue falls to ``wm_low`` with a batch ready, and only its reads that have
-passed the conflict threshold reserve their banks. The read phase then lasts
-until every read of the batch has issued. Writes that pass the conflict
-threshold during a read phase reserve their banks at once.
+Because every switch needs a ready hit of the target, and only the current
+mode's hits hold a row open, the target's hit survives the switch unless an
+urgent refresh closes its bank. The next column command therefore follows
+each switch within the urgent bound, or the refresh's tRFCsb. Requests leave
+only by issuing, so the state machine cannot deadlock: in either state the
+current queue either has a ready hit, or the row rules open one, or the
+other queue's ready hit takes exit 4 or 5.
 
-The oldest urgent request that holds its bank decides the mode, and it does
-so only once its column command can be legal, decided on its bank state and
-its own bank's timers alone. In particular the
-write-to-read time is not part of that decision, because every WR restarts it
-and the read would never qualify while writes flow. Once an urgent read has
-forced read mode, no new WR is issued until the read has issued, so the
-write-to-read time runs out. The mode it decides, whether a switch or the current mode, is
-held until its column command has issued.
+An urgent request whose bank is closed or open on another row takes the
+reservation of its bank, and its PRE and ACT go first among row commands
+(rule 4). It then becomes a ready hit and exit 1 fires. Reads reserve banks
+only as one batch: in Write, reads past ``conflict_threshold`` that would
+enter the next batch reserve their banks, so their rows open inside the write
+phase. Writes past ``conflict_threshold`` reserve their banks at once during
+a read phase.
+
+Two bounds are stated and checked by assertions and a proof at small queue
+sizes. The urgent bound: an urgent request that is a ready hit of the current
+mode issues within 8 cycles unless a refresh or an update holds it. The idle
+bound: the DFI carries no command for at most ``ModeIdleCycles`` + 8 cycles
+while either queue holds a ready hit whose timers are met and no refresh or
+update holds the bus.
 
 Pipeline
 ~~~~~~~~
 
-The scheduler is a ready stage, two select stages and the DFI output flops.
-A pick made from the ready stage of cycle ``c`` reaches the DFI in cycle
-``c + 3``.
+The scheduler is a ready stage, three select stages and the DFI output
+flops. A pick made from the ready stage of cycle ``c`` reaches the DFI in
+cycle ``c + 4``, and the timing engine's readiness looks four cycles ahead,
+so the look-ahead still equals the depth.
 
 .. list-table::
    :header-rows: 1
@@ -256,16 +339,18 @@ A pick made from the ready stage of cycle ``c`` reaches the DFI in cycle
      - For each pending entry: its next command (column on a hit, PRE on
        another open row, ACT on a closed bank), and whether the timing
        engine's readiness for its bank, bank group and the rank allows that
-       command in some slot of cycle ``c + 3``. The look-ahead equals the
-       depth, so a constraint that ends in slot 3 of a cycle is picked in
-       time to issue in that slot. Refresh masks are applied here.
+       command in some slot of cycle ``c + 4``. Refresh masks and the
+       reservation masks are applied here.
    * - select 1
-     - Masks entries whose bank has a command in select 2 or on the DFI
-       outputs, column candidates in the bank group of a column command in
-       flight, and entries that a reservation excludes. Age matrices reduce
-       each class (current-mode column, row command, urgent row command) to
-       its oldest candidate.
+     - Applies the in-flight masks, which are registered one cycle earlier
+       from the commands in select 2, select 3 and on the DFI outputs:
+       entries whose bank has a command in flight, and column candidates in
+       the bank group of a column command in flight. Each age matrix then
+       reduces its class to the oldest candidate of each bank group.
    * - select 2
+     - Reduces the eight bank-group winners of each class to the oldest one,
+       with an 8 x 8 age compare of the winners.
+   * - select 3
      - Applies the mode, urgent and refresh priorities, picks one column
        command and one row command, and asks the timing engine for the
        earliest legal slot of each. This is the exact check: it uses the
@@ -275,10 +360,14 @@ A pick made from the ready stage of cycle ``c`` reaches the DFI in cycle
        becomes a bubble. The two commands and the NOP after each two-clock
        command are then placed and registered onto the DFI outputs.
 
-The ready stage does not see the commands in the stages behind it. The masks
-in select 1 keep two commands for one bank out of the pipeline, and the exact
-check catches what the masks do not, such as a rank-level turnaround started
-by a command to another bank group.
+The ready stage does not see the commands in the three stages behind it. The
+masks in select 1 keep two commands for one bank out of the pipeline, and the
+exact check catches what the masks do not, such as a rank-level turnaround
+started by a command to another bank group.
+
+The scheduler is split into units of under about 600 lines each: the
+candidate and ready stage, the select stages, the issue stage with the bank
+table, and the mode state machine.
 
 The worked example of the reference documents ("FR-FCFS Explained", section
 "A worked example") comes out as RD A, RD C, then PRE, ACT and RD for B, with
@@ -291,7 +380,7 @@ Timers count DRAM clocks. Per bank they track ACT to ACT, ACT to column, ACT
 to PRE, column to PRE, PRE to ACT and refresh to ACT. Per bank group they
 track tCCD_L, tCCD_L_WR, tRRD_L and tWTR_L. For the rank they track tCCD_S,
 tRRD_S, tWTR_S, the read-to-write turnaround, tFAW (the last four ACT times)
-and tRFC. The engine reports readiness three cycles ahead and places each
+and tRFC. The engine reports readiness four cycles ahead and places each
 issued command in the earliest legal slot of the four, keeping the slot after
 a two-clock command free, across the cycle boundary too. The derived spacings
 and the reset timing set are listed in the interface document.
@@ -308,26 +397,95 @@ REFab is issued only while the mask is empty. This rule exists because the
 banks of one index share a refresh row counter in the device, which advances
 only once every index has had its REFsb.
 
-Under capture the unit issues REFsb only, to indices with no queued request
-(``index_busy``), because a REFab stops the whole bus. Capture stays in one
-bank index for about 6,100 clocks at the zero-loss rate, longer than tREFI,
-so the unit also pulls in the index that capture will enter next, which needs
-a postponement limit of at least 2. When the debt reaches ``refresh_limit``
-rounds, the indices still missing from the current round are requested
-urgent, and their banks are closed regardless of pending hits. With no
-traffic the unit pulls in whole rounds with REFab, down to minus the limit.
-The largest debt reached is ``REF_MAX_POSTPONE``.
+Under capture the unit issues REFsb only, because a REFab stops the whole
+bus. It avoids the indices in ``capture_index_busy`` (indices holding a
+queued capture write) and the index that capture will enter next
+(``capture_next_index``, from the trace buffer's next burst address through
+the address map). Host reads do not steer the choice: a REFsb may go to an
+index that holds queued host reads, which then wait tRFCsb. Capture stays in
+one bank index for 512 bursts, about 1,536 cycles at the zero-loss rate,
+longer than tREFI (1,170 cycles), so the round that includes capture's index
+can close only once capture has left it. The unit therefore refreshes the
+index capture has just left at once (the dwell boundary) and pulls in the
+index after it while capture is elsewhere, which needs a postponement limit
+of at least 2. When the debt reaches ``refresh_limit`` rounds, the indices
+still missing from the current round are requested urgent, and their banks
+are closed regardless of pending hits. With no traffic the unit pulls in
+whole rounds with REFab, down to minus the limit. The largest debt reached is
+``REF_MAX_POSTPONE``.
+
+Power-down and self-refresh
+---------------------------
+
+The power unit (``eph_power``) is a state machine with the states Active,
+PdEntry, PowerDown, PdExit, SrEntry, SelfRefresh and SrExit. The block is
+idle when the capture state is Idle or Done, init is done and no RUN_INIT is
+pending or playing, both queues are empty, no AXI transaction is in flight,
+the data path is quiet, and no PHY or controller update is requested or
+acknowledged. An idle counter counts consecutive idle cycles and clears when
+the block is not idle. Refresh commands do not clear it.
+
+* Active to PdEntry when the counter reaches ``idle_pd`` (not zero). PdEntry
+  requests PDE from the scheduler, which first closes every bank with PREab
+  as for a REFab, so power-down is always precharge power-down.
+* Active to SrEntry when the counter reaches ``idle_sr`` (not zero), and
+  PowerDown to PdExit and then SrEntry at the same count. SrEntry first lets
+  the refresh unit pay every owed round and finish any open round (debt at
+  or below zero, mask empty), then requests SRE, with every bank closed.
+* PowerDown and SelfRefresh hold the scheduler (``pwr_hold``): nothing but
+  the exit command is picked. They leave for PdExit or SrExit when the block
+  stops being idle (an AXI request accepted, ARM, RUN_INIT, a controller
+  update due) or, in PowerDown only, when the refresh debt reaches
+  ``refresh_limit``. The exit command is placed by the timing engine no
+  earlier than tPD after PDE or tCSR after SRE, and no other command follows
+  it before tXP or tXS.
+* After a refresh that woke power-down, the unit pulls in down to minus the
+  limit with REFab and, with the idle counter still at or past ``idle_pd``,
+  enters power-down again at once.
+
+Power-down does not stop the refresh interval. Self-refresh stops the
+refresh account: while the device refreshes itself the debt and the interval
+timer are frozen, and at SRX the debt is zero, the round mask empty (it was
+empty at SRE) and the interval timer restarts. This is legal because every
+row is refreshed by the device during self-refresh, and the controller's
+first refresh after SRX falls due one tREFI after exit, as after init.
+
+A PHY update requested in power-down or self-refresh is acknowledged without
+an exit, because no command is pending and no data phase is in flight, so
+the ack comes within a few cycles. An exit wanted during the update waits
+for the update to end. A controller update due in either state wakes the bus
+first and is requested once it is Active.
+
+The timing engine tracks tCPDED (PDE to any other command), tPD (PDE to
+PDX), tCSR (SRE to SRX), tXP (PDX to the next command) and tXS (SRX to the
+next command), and places PDE and SRE only once tRP after the PREab, tRFC or
+tRFCsb after a refresh and the last write's data and tWR have passed.
 
 Init and PHY update
 -------------------
 
 The init player drives ``dfi_init_start`` after reset, then plays the init
-table on RUN_INIT exactly as written, with the scheduler held. On a PHY
-update request, the scheduler stops issuing at once, even in the middle of a
-write drain. The ack is raised when no command is in the pipeline and the
-last data phase has passed. Controller updates at ``ctrlupd_interval`` use
-the same quiesce. Refresh debt keeps growing during an update and is paid
-afterwards.
+table on RUN_INIT exactly as written, with the scheduler held. A RUN_INIT
+accepted in power-down or self-refresh first waits for the bus to wake. The
+commands it plays are seen by the scheduler's state. Each played ACT, PRE,
+PREab and REFab is passed, in play order and at most one a cycle through a
+four-entry event FIFO, to the bank table as a bank event, which the queues
+also see. When the last wait has passed and the FIFO is empty, the player
+pulses ``init_flush``, and the timing engine loads every timer with its full
+spacing, as if every command had just been issued to every bank. This is
+conservative: a played ACT, REFab or REFsb near the end of the table cannot
+be followed by an illegal scheduler command, at the cost of up to tRFC after
+the table. A table may therefore end with banks open or with a refresh.
+
+On a PHY update request, the scheduler stops issuing at once, even in the
+middle of a write drain. The ack is raised when no command is in the pipeline
+and the last data phase has passed. A request that arrives while the table
+plays is held until the current entry's wait ends, and the table resumes
+after the update. The ``phyupd_limit`` bound therefore includes at most one
+entry's wait, and the interface document states it so. Controller updates at
+``ctrlupd_interval`` use the same quiesce. Refresh debt keeps growing during
+an update and is paid afterwards. RUN_INIT is refused while an update is
+requested or acknowledged and while capture is armed.
 
 Data path
 ---------
@@ -432,40 +590,56 @@ The zero-loss test drives the following load, and the block is sized for it.
 * Refresh runs in FGR mode with REFsb, and a PHY update of 128 cycles from
   ack to the request's drop arrives every 5,000 cycles.
 
-While the scheduler is stalled, the merger stops, and every stream FIFO
-fills at 1/12 record a cycle. The stream with the largest skew already holds
-the records of the 512 cycles by which it leads the slowest heartbeat,
-512 / 12 = 42.7, so 43 records, plus up to one burst of 8. That leaves
-64 - 43 - 8 = 13 records, or 13 x 12 = 156 cycles.
+Loss budget
+~~~~~~~~~~~
 
-Ahead of the FIFOs, the trace buffer can hand bursts to the write queue until
-the tag window of 64 is full. When a stall begins just after the write queue
-has reached ``wm_high`` (48), the read phase in progress may first finish its
-batch (8 reads, 16 cycles) and the write-to-read turnaround (12 cycles), which
-adds 28 / 3 = 10 bursts. With up to 3 capture bursts issued and not yet
-complete, 61 tags are in flight, so 3 bursts (6 records) remain, worth 9
-cycles of capture.
+While no capture write issues, the merger runs until the write queue is
+full and then stops, and every stream FIFO fills at 1/12 record a cycle. The
+stream with the largest skew already holds the records of the 512 cycles by
+which it leads the slowest heartbeat, 512 / 12 = 42.7, so 43 records, plus up
+to one burst of 8. That leaves 64 - 43 - 8 = 13 records, or 13 x 12 = 156
+cycles. Ahead of the FIFOs, the write queue takes capture bursts until it is
+full. A stall that starts at ``wm_high`` (48 entries) leaves 16 entries,
+32 records, or 48 cycles of capture. The tag window does not bind, because
+it is four times the queue depth. The capture path therefore absorbs
+156 + 48 = 204 cycles in which no capture write issues.
 
-The capture path therefore absorbs 156 + 9 = 165 cycles in which no capture
-write issues. A PHY update adds about 14 cycles before the ack (the last read
-data returns tCL + 8 + 8 clocks after its RD) and about 13 after the request
-drops (three pipeline cycles and tCWL before the first write data). The
-longest PHY update the buffers cover is therefore 165 - 27 = 138 cycles from
-ack to the request's drop, and the test uses 128.
+.. list-table:: Longest stalls of capture writes
+   :header-rows: 1
+   :widths: 50 20 30
 
-After such a stall about 55 capture bursts and 10 reads are queued. At the
-spare rate of about 0.057 bursts a cycle they drain in about 1,150 cycles, so
-updates must be at least about 2,000 cycles apart. The test's 5,000 leaves
-room for a refresh round in between. The committed-pointer tag window can
-also stall the trace buffer while one old write waits, and that stall comes
-out of the same 165 cycles.
+   * - Stall
+     - Cycles
+     - Bound
+   * - PHY update, 128 cycles from ack to drop, with 14 cycles of quiesce
+       before the ack and 14 of restart after the drop
+     - 156
+     - the test's update length
+   * - REFsb of capture's own index, when forced at the limit: write to
+       PRE 118 clocks, tRP 39, tRFCsb 312, tRCD 39
+     - 127
+     - happens only if the dwell-boundary refresh was missed
+   * - one read phase: a batch of 8 reads, the write-to-read turnaround of
+       46 clocks and read-to-write of 2
+     - 28
+     - exit R2 or R3
+
+The longest single stall is the PHY update, 156 of the 204 cycles. The
+longest PHY update the buffers cover is 204 - 28 = 176 cycles from ack to
+drop, because quiesce and restart add 28, and the test uses 128. A read phase and a forced REFsb never overlap
+an update, because the scheduler issues nothing during it.
+
+After a 156-cycle stall about 52 capture bursts and 10 reads are queued. At
+the spare rate of about 0.057 bursts a cycle they drain in about 1,100
+cycles, so updates must be at least about 2,000 cycles apart. The test's
+5,000 leaves room for a refresh round in between.
 
 Host read latency
 ~~~~~~~~~~~~~~~~~
 
 A read that arrives in a write phase waits for a batch (about 128 cycles at
 the test's rate) and for the write queue to drain to ``wm_low``. A read
-accepted at the start of a PHY update waits about 165 cycles more, plus the
+accepted at the start of a PHY update waits about 156 cycles more, plus the
 drain of a full write queue (48 bursts at a net 1/6 burst a cycle, about 290
 cycles), about 600 cycles in all against the 1,024-cycle limit. A read that
 conflicts with a row that capture holds open is served through the conflict

@@ -205,6 +205,12 @@ the stream's previous record, or lower than a heartbeat sampled in an earlier
 cycle, is an order error: it is dropped, ``ORDER_ERRORS`` counts it, its bit
 in ``ORDER_STREAMS`` is set and ``IRQ_ORDER_ERROR`` is raised.
 
+The all-ones timestamp (2^64 - 1) is reserved. A record that carries it is an
+order error and is handled as above. A heartbeat of all ones is allowed and
+says that the stream has ended, so any later record of that stream is an
+order error. The reservation lets a stream's bound pass every record of the
+other streams.
+
 APB
 ~~~
 
@@ -691,6 +697,10 @@ queue. R beats of one burst are not interleaved with another burst.
    * - refresh and a column command on one bank
      - the column command issues and the refresh's PRE, PREab or REF waits.
        No ACT goes to a bank whose refresh has been requested.
+   * - host request and power-down or self-refresh
+     - the request is accepted and queued, the bus leaves the power state,
+       and the request issues after tXP or tXS. See `Power-down and
+       self-refresh`_ for its latency bound.
    * - ARM with capture writes in flight
      - refused with ``EPH_ERR_LOCKED``. ARM is accepted once they have left
        the DFI.
@@ -753,7 +763,7 @@ Control and status
      - 0
      - capture state [2:0], INIT_DONE [3], INIT_BUSY [4], TIMING_LOADED [5],
        LOSS [6], ORDER_ERROR [7], WRITES_BUSY [8], PHY_READY [9],
-       TRIGGER_SEEN [10]
+       TRIGGER_SEEN [10], POWER [12:11]
    * - 0x00C
      - IRQ_STATUS
      - W1C
@@ -781,7 +791,9 @@ the first time and stays set until reset. INIT_BUSY is high while it plays. LOSS
 by any dropped record and ORDER_ERROR by any order error, both until the next
 ARM. WRITES_BUSY is high while a capture or host write is in the write queue
 or its data has not left the DFI. PHY_READY mirrors ``dfi_init_complete``.
-TRIGGER_SEEN is set with the trigger record until the next ARM.
+TRIGGER_SEEN is set with the trigger record until the next ARM. POWER is 0
+while the bus is active, 1 in power-down, 2 in self-refresh, and 3 while it
+enters or leaves either state.
 
 An interrupt status bit is set by its event and cleared by writing 1. An event
 in the same cycle as the clearing write wins. ``irq`` follows the registers
@@ -821,7 +833,8 @@ of its own list in order, and the first failing row gives the code.
      - policy check fails
      - 5 ``EPH_ERR_POLICY``
    * - RUN_INIT
-     - state not Idle or Done, or init running
+     - state not Idle or Done, init running, or a PHY or controller update
+       requested or acknowledged
      - 1 ``EPH_ERR_LOCKED``
    * -
      - LOAD_TIMING not applied
@@ -861,15 +874,16 @@ the working set in one cycle and sets TIMING_LOADED. The checks are:
    * - timing
      - tRC < tRAS + tRP, tRAS < tRCD, tCCD_L < tCCD_S, tRRD_L < tRRD_S,
        tWTR_L < tWTR_S, tCL + 10 <= tCWL, tCWL < 16, tCL < 8, tCL or
-       tCWL > 128, any of tRCD, tRP, tCCD_S, tREFI equal to zero,
-       tREFI <= tRFC
+       tCWL > 128, any of tRCD, tRP, tCCD_S, tREFI, tXP, tXS, tPD, tCSR
+       equal to zero, tREFI <= tRFC
    * - refresh mode
      - refsb_enable set with fgr_mode 0
    * - buffer
      - size 0, or base + size > 2^27 bursts
    * - policy
      - wm_low >= wm_high, wm_high > 64, conflict_threshold >= age_cap,
-       refresh_limit < 2 or > 8
+       capture_age_cap equal to zero or above age_cap, refresh_limit < 2
+       or > 8
 
 Staging registers
 ~~~~~~~~~~~~~~~~~
@@ -969,6 +983,14 @@ RUN_INIT reads directly.
      - INIT_LEN
      - init table entries to play [6:0]
      - 0
+   * - 0x0A0
+     - T_POWER
+     - tPD [7:0], tCSR [15:8], tCPDED [23:16], DRAM clocks
+     - 18, 36, 12
+   * - 0x0A4
+     - CAPTURE_AGE
+     - capture_age_cap [11:0], cycles
+     - 192
    * - 0x400 + 16n
      - INIT_TABLE(n), n = 0..63
      - word 0x0: cmd [3:0], bg [6:4], bank [9:8]; word 0x4: address or
@@ -1038,6 +1060,12 @@ reset.
    * - 0x17C
      - REF_MAX_POSTPONE
      - largest refresh debt reached, in rounds
+   * - 0x180
+     - PD_ENTRIES
+     - PDE commands issued
+   * - 0x184
+     - SR_ENTRIES
+     - SRE commands issued
 
 Read latency is counted for every read burst answered OKAY, in cycles from
 its AR handshake to the handshake of its first R beat. ROW_HITS, ROW_MISSES and
@@ -1055,6 +1083,22 @@ the init table in order, exactly as written. Each entry drives its command
 in one slot and waits its wait count in DRAM clocks before the next. The
 scheduler issues nothing while the table plays, and INIT_DONE is set when
 the last wait has passed.
+
+A table may end with banks open or with a refresh in progress. The block
+tracks the bank state that the played ACT, PRE, PREab and REFab commands
+leave, and after the last wait it treats every timing constraint as if every
+command had just been issued to every bank. The first scheduler command after
+the table therefore comes no earlier than the longest spacing of the timing
+set (at most tRFC) after the last wait, and it is legal for the state the
+table left.
+
+A PHY update request that arrives while the table plays is held until the
+current entry's wait has passed, then acknowledged as below, and the table
+continues after the request drops. For a request that arrives during the
+table, the ``phyupd_limit`` bound below is counted from the end of the
+current entry's wait, because the table's waits are the firmware's minimum
+spacings and cutting one would break the DRAM's init sequence.
+
 
 On ``dfi_phyupd_req`` the scheduler stops issuing at once, also in the middle
 of a write drain. ``dfi_phyupd_ack`` is raised once no command is pending and
@@ -1075,8 +1119,140 @@ REFsb before every index has had one. Debt is counted in rounds, one per
 tREFI. It may be postponed up to ``refresh_limit`` rounds and pulled in by as
 many. The device model checks tRFC, tRFCsb, the round rule and the deadline.
 
-Power-down and self-refresh are not built in this release. The ``idle_pd``
-and ``idle_sr`` fields are stored and have no effect.
+
+Scheduling rules
+----------------
+
+The scheduler issues at most one column command (RD or WR) and one row
+command per cycle, in different slots, in the earliest legal slot of each.
+Column commands go to row hits of the current mode's queue, oldest first.
+Row commands go to the oldest request whose ACT or PRE is legal, and a PRE is
+taken only when no request of the current mode hits the bank's open row. A
+request of the other mode that has waited ``conflict_threshold`` cycles
+reserves its bank, and a request that has waited ``age_cap`` cycles (a
+capture write ``capture_age_cap`` cycles) is urgent and goes first.
+
+The mode is Read or Write. A ready hit is a pending, unblocked request whose
+bank is open on its row, whose bank is not reserved for another row and whose
+bank index has no urgent refresh. A mode switch needs a ready hit of the
+target queue and at least one column command since the previous switch, so
+the mode never switches twice without a column command between. With those,
+the mode switches on the first of these exits.
+
+.. list-table:: Mode exits
+   :header-rows: 1
+   :widths: 10 14 46 30
+
+   * - From
+     - Exit
+     - Condition
+     - Bound
+   * - Write
+     - W1 urgent
+     - an urgent read is a ready hit
+     - the urgent bound
+   * - Write
+     - W2 batch
+     - write queue at or below ``wm_low`` and a read batch ready
+     - a read waits at most a batch and the drain to ``wm_low``
+   * - Write
+     - W3 drained
+     - no write pending
+     - no wait on an empty queue
+   * - Write
+     - W4 starved
+     - no WR for 16 cycles
+     - the idle bound
+   * - Read
+     - R1 urgent
+     - an urgent write is a ready hit
+     - the urgent bound
+   * - Read
+     - R2 batch done
+     - every read counted into the batch has issued
+     - one batch a read phase
+   * - Read
+     - R3 high watermark
+     - write queue at or above ``wm_high``
+     - the write queue cannot overflow
+   * - Read
+     - R4 drained
+     - no read pending
+     - no wait on an empty queue
+   * - Read
+     - R5 starved
+     - no RD for 16 cycles
+     - the idle bound
+
+A read batch is ready when ``batch_count`` unblocked reads wait or the oldest
+of them has waited ``batch_time`` cycles. The batch counted at a Write to Read
+switch is the number of unblocked reads then pending. After reset the mode is
+Read.
+
+Two bounds hold whenever no refresh, update, power state or init holds the
+bus. The urgent bound: an urgent request that is a ready hit of the current
+mode, with its timers met, issues within 8 cycles. The idle bound: the DFI
+carries no command for at most 24 cycles while either queue holds a ready
+hit whose timers are met.
+
+Power-down and self-refresh
+---------------------------
+
+The block is idle when the capture state is Idle or Done, init is done and
+no RUN_INIT is pending or playing, both queues are empty, no AXI transaction
+is in flight, no write data is still to leave the DFI and no read data is
+still to return, and no PHY or controller update is requested or
+acknowledged. An idle counter counts consecutive idle cycles. Refresh
+commands do not clear it.
+
+When the counter reaches ``idle_pd`` (not zero) the block closes every bank
+with PREab and issues PDE. When it reaches ``idle_sr`` (not zero) the block
+leaves power-down if it is in it, pays every owed refresh round, closes every
+bank and issues SRE. A zero field disables its state. While in either state
+the DFI carries no command but the exit command, PDX or SRX. The block leaves
+the state when it stops being idle (an AXI request accepted, ARM, RUN_INIT,
+a controller update due) and, in power-down only, when the refresh debt
+reaches ``refresh_limit``. It then pays the refreshes owed, pulls in as
+when idle, and enters power-down again once the idle count allows.
+
+.. list-table:: Power timing, DRAM clocks
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Spacing
+     - From, to
+     - Reset value
+   * - tCPDED
+     - PDE or SRE to any other command
+     - 12
+   * - tPD
+     - PDE to PDX
+     - 18
+   * - tCSR
+     - SRE to SRX
+     - 36
+   * - tXP
+     - PDX to the next command
+     - 18
+   * - tXS
+     - SRX to the next command
+     - 408
+
+PDE and SRE are issued only with every bank closed, tRP after the PREab,
+tRFC or tRFCsb after the last refresh, and after the last write's data and
+tWR. The refresh interval keeps running in power-down. In self-refresh the
+refresh account is frozen, and at SRX the debt is zero, no round is open and
+the interval restarts, because the device has refreshed every row itself. The
+first refresh after SRX is therefore due one tREFI after it, as after init.
+
+A host read accepted in power-down has its first R beat at most
+(tPD + tXP) / 4 + 16 cycles later than the same read accepted while the bus
+is active and idle, and in self-refresh at most (tCSR + tXS) / 4 + 16 cycles
+later (divisions rounded up). A request that arrives while the block pays
+refreshes before SRE cancels the entry. A PHY update
+request in either state is acknowledged without leaving it, within the
+``phyupd_limit`` bound, and an exit wanted meanwhile waits for the request to
+drop. A controller update due in either state wakes the bus first.
 
 Reset
 -----
