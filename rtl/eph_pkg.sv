@@ -150,12 +150,16 @@ package eph_pkg;
     logic [7:0] trefsbrd;
     logic [7:0] txp;
     logic [9:0] txs;
+    logic [7:0] tpd;
+    logic [7:0] tcsr;
+    logic [7:0] tcpded;
     logic fgr_mode;
   } eph_timing_t;
 
   // scheduling and refresh policy
   typedef struct packed {
     logic [11:0] age_cap;
+    logic [11:0] capture_age_cap;
     logic [11:0] conflict_threshold;
     logic [6:0] wm_high;
     logic [6:0] wm_low;
@@ -201,6 +205,9 @@ package eph_pkg;
     trefsbrd: 8'd72,
     txp: 8'd18,
     txs: 10'd408,
+    tpd: 8'd18,
+    tcsr: 8'd36,
+    tcpded: 8'd12,
     fgr_mode: 1'b1
   };
 

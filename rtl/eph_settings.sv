@@ -59,6 +59,7 @@ module eph_settings
 
   localparam eph_policy_t PolicyReset = '{
       age_cap: 12'd900,
+      capture_age_cap: 12'd192,
       conflict_threshold: 12'd250,
       wm_high: 7'd48,
       wm_low: 7'd16,

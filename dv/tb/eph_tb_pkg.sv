@@ -90,6 +90,7 @@ package eph_tb_pkg;
   function automatic eph_policy_t default_policy();
     eph_policy_t p;
     p.age_cap = 12'd900;
+    p.capture_age_cap = 12'd192;
     p.conflict_threshold = 12'd250;
     p.wm_high = 7'd48;
     p.wm_low = 7'd16;

@@ -39,6 +39,9 @@ module eph_timing_formal
       trefsbrd: 8'd3,
       txp: 8'd2,
       txs: 10'd24,
+      tpd: 8'd2,
+      tcsr: 8'd3,
+      tcpded: 8'd2,
       fgr_mode: 1'b1
   };
 
