@@ -210,6 +210,18 @@ module eph_dmc
   logic [BanksPerGroup-1:0] ref_urgent_index;
   logic queues_empty;
   logic [7:0] ref_max_postpone;
+  // not yet used: the refresh unit does not take capture's indices, and no power unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BanksPerGroup-1:0] capture_index_busy;
+  logic [BankIndexBits-1:0] capture_next_index;
+  logic pwr_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pwr_valid;
+  eph_cmd_e pwr_cmd;
+  logic pwr_hold;
+  logic init_evt_valid;
+  eph_bank_evt_t init_evt;
+  logic init_flush;
   logic init_busy;
   logic phy_ready;
   logic update_timeout_event;
@@ -517,9 +529,26 @@ module eph_dmc
       .ref_urgent_index(ref_urgent_index),
       .index_busy(index_busy),
       .queues_empty(queues_empty),
+      .pwr_valid(pwr_valid),
+      .pwr_cmd(pwr_cmd),
+      .pwr_hold(pwr_hold),
+      .pwr_done(pwr_done),
+      .init_evt_valid(init_evt_valid),
+      .init_evt(init_evt),
+      .init_flush(init_flush),
       .dfi_cmd(sched_cmd),
       .evt(sched_evt)
   );
+
+  // not yet built: capture's busy indices, power states, init bank tracking
+  assign capture_index_busy = '0;
+  assign capture_next_index = '0;
+  assign pwr_valid = 1'b0;
+  assign pwr_cmd = CmdNop;
+  assign pwr_hold = 1'b0;
+  assign init_evt_valid = 1'b0;
+  assign init_evt = '0;
+  assign init_flush = 1'b0;
 
   eph_refresh #(
       .CFG(CFG)

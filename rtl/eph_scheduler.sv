@@ -47,6 +47,22 @@ module eph_scheduler
     output logic [BanksPerGroup-1:0] index_busy,
     output logic queues_empty,
 
+    // power requests, placed like a refresh; pwr_hold leaves only them
+    // not yet used: the power unit is not wired
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic pwr_valid,
+    input eph_cmd_e pwr_cmd,
+    input logic pwr_hold,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic pwr_done,
+
+    // bank changes played from the init table, and the timer flush at its end
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic init_evt_valid,
+    input eph_bank_evt_t init_evt,
+    input logic init_flush,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     output eph_dfi_cmd_t [DfiPhases-1:0] dfi_cmd,
     output eph_sched_evt_t evt
 );
@@ -146,12 +162,27 @@ module eph_scheduler
   logic [RqDepth-1:0][1:0] rq_row_class;
   row_pick_t ref_cand;
 
+  assign pwr_done = 1'b0;
+
+  // not yet used: the power commands are not built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pde_look;
+  logic sre_look;
+  logic pdx_look;
+  logic srx_look;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   eph_timing_engine #(
       .CFG(CFG)
   ) u_timing_engine (
       .clk(clk),
       .rst_n(rst_n),
       .timing(timing),
+      .flush(init_flush),
+      .pde_look(pde_look),
+      .sre_look(sre_look),
+      .pdx_look(pdx_look),
+      .srx_look(srx_look),
       .act_look(act_look),
       .pre_look(pre_look),
       .rd_look(rd_look),

@@ -12,7 +12,13 @@ module eph_timing_engine
     // refresh interval and power-down timings belong to the refresh unit
     /* verilator lint_off UNUSEDSIGNAL */
     input eph_timing_t timing,
+    // not yet used: the init flush and power commands are not built
+    input logic flush,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic pde_look,
+    output logic sre_look,
+    output logic pdx_look,
+    output logic srx_look,
 
     output logic [NumBanks-1:0] act_look,
     output logic [NumBanks-1:0] pre_look,
@@ -111,6 +117,11 @@ module eph_timing_engine
     loaded  = spacing + timer_t'(slot);
     return (load && loaded > decayed) ? loaded : decayed;
   endfunction
+
+  assign pde_look = 1'b0;
+  assign sre_look = 1'b0;
+  assign pdx_look = 1'b0;
+  assign srx_look = 1'b0;
 
   // look-ahead readiness for the ready stage
   always_comb begin
