@@ -215,6 +215,10 @@ module eph_dmc
   logic [BanksPerGroup-1:0] capture_index_busy;
   logic [BankIndexBits-1:0] capture_next_index;
   logic pwr_done;
+  logic [1:0] power_state;
+  logic pd_entry_event;
+  logic sr_entry_event;
+  logic update_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   logic pwr_valid;
   eph_cmd_e pwr_cmd;
@@ -549,6 +553,10 @@ module eph_dmc
   assign init_evt_valid = 1'b0;
   assign init_evt = '0;
   assign init_flush = 1'b0;
+  assign power_state = 2'd0;
+  assign pd_entry_event = 1'b0;
+  assign sr_entry_event = 1'b0;
+  assign update_busy = 1'b0;
 
   eph_refresh #(
       .CFG(CFG)
