@@ -17,7 +17,7 @@ VFLAGS := -Wall -Wno-fatal --timing --assert -O2 --x-assign unique --x-initial u
           --timescale 1ps/1ps --output-split 20000 --output-split-cfuncs 20000 \
           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --build-jobs $(JOBS)
 
-.PHONY: all check lint test elab model formal synth pnr mutants coverage clean test-unit test-top test-one sim-one sim-build mutants-ci
+.PHONY: all check lint test elab model formal synth pnr mutants coverage clean test-unit test-top test-one sim-one sim-build mutants-ci test-long
 
 all: check
 
@@ -68,20 +68,26 @@ formal:
 	  grep -q "DONE (PASS" $(BUILD)/formal/$$(basename $$job .sby)/status || { echo "formal: $$job not proved"; exit 1; }; \
 	done
 
-# coverage: the top-level tests on a build with line and branch points
+# coverage: the top-level tests on a build with line and branch points; only passing runs count
 coverage:
 	mkdir -p $(BUILD)/cov
 	$(VERILATOR) --binary $(VFLAGS) --coverage-line --coverage-user $(VLT_WAIVERS) -f $(RTL_F) -f $(DV_F) \
 	  --top-module eph_tb -Mdir $(BUILD)/cov/obj -o ../Veph_cov > $(BUILD)/cov/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/cov/build.log; exit 1; }
-	rm -f $(BUILD)/cov/*.dat
+	rm -f $(BUILD)/cov/*.dat $(BUILD)/cov/failed.txt
 	grep -v '^#' dv/tests/ci_tests.txt | grep -v '^zero_loss ' | while read -r name seed; do \
 	  [ -n "$$name" ] || continue; \
-	  $(BUILD)/cov/Veph_cov +test=$$name +seed=$$seed +verilator+coverage+file+$(BUILD)/cov/$$name.$$seed.dat \
-	    > $(BUILD)/cov/$$name.$$seed.log 2>&1 || echo "coverage: $$name failed, its points still count"; \
+	  dat=$(BUILD)/cov/$$name.$$seed.dat; log=$(BUILD)/cov/$$name.$$seed.log; \
+	  $(BUILD)/cov/Veph_cov +test=$$name +seed=$$seed +verilator+coverage+file+$$dat > $$log 2>&1 \
+	    && grep -q "^PASS" $$log || { rm -f $$dat; echo "$$name seed $$seed" >> $(BUILD)/cov/failed.txt; }; \
 	done
+	@if [ -s $(BUILD)/cov/failed.txt ]; then echo "coverage: not counted, failed:"; sed 's/^/  /' $(BUILD)/cov/failed.txt; fi
 	verilator_coverage --write-info $(BUILD)/cov/merged.info $(BUILD)/cov/*.dat
 	$(PYTHON) dv/coverage_summary.py $(BUILD)/cov/merged.info 90
+
+# zero-loss runs on further seeds, outside make check for their run time
+test-long: $(BUILD)/sim/Veph_tb
+	dv/run_tests.sh $(BUILD)/sim/Veph_tb dv/tests/long_tests.txt /dev/null $(BUILD)/long
 
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants
