@@ -245,8 +245,10 @@ Three terms are used below. A ready hit is a pending request, not blocked,
 whose bank is open on its row, whose bank is not reserved by a request for
 another row, and whose bank index has no urgent refresh. A phase column is a
 column command issued since the last switch. ``switch_ok`` is true once the
-current phase has issued at least one column command, so the mode never
-switches twice without a column command between.
+current phase has issued at least one column command, and also while the
+current queue has no pending request (after reset, for example), so the mode
+never switches twice without a column command between, except away from an
+empty queue.
 
 .. list-table:: Write to Read
    :header-rows: 1
@@ -297,6 +299,18 @@ counters. The batch count taken at the Write-to-Read switch is the number of
 reads then pending and not blocked. A read batch is ready when
 ``batch_count`` reads wait or the oldest waiting read has waited
 ``batch_time`` cycles, counting only reads that are not blocked.
+
+Until the first column command of a phase, no PRE goes to a bank that holds
+a ready hit of the current mode, except the PRE of an urgent refresh. Without
+this, an urgent request of the old mode could take the bank of the hit that
+allowed the switch, and the new phase would have no hit and could not leave
+(``switch_ok`` false). While the current queue holds an urgent request, only
+an older urgent request of the other queue can switch the mode, so the
+oldest urgent request decides it (model case M3).
+
+Urgent requests go first among column commands as among row commands: each
+age matrix reduces the urgent candidates of its class ahead of the others,
+so an urgent hit is not held behind older non-urgent hits.
 
 Because every switch needs a ready hit of the target, and only the current
 mode's hits hold a row open, the target's hit survives the switch unless an
@@ -408,7 +422,12 @@ longer than tREFI (1,170 cycles), so the round that includes capture's index
 can close only once capture has left it. The unit therefore refreshes the
 index capture has just left at once (the dwell boundary) and pulls in the
 index after it while capture is elsewhere, which needs a postponement limit
-of at least 2. When the debt reaches ``refresh_limit`` rounds, the indices
+of at least 2. Even so at most one round closes per dwell, while 1.31 fall
+due, so about every 3.2 dwells the round waits only for capture's own index.
+The unit then takes that REFsb deliberately, before the limit, in the first
+cycle that the write queue is at or below ``wm_low`` (input ``write_low``).
+The REFsb stops capture writes for about 127 cycles, which the queue's 48
+free entries (144 cycles of capture) absorb. When the debt reaches ``refresh_limit`` rounds, the indices
 still missing from the current round are requested urgent, and their banks
 are closed regardless of pending hits. With no traffic the unit pulls in
 whole rounds with REFab, down to minus the limit. The largest debt reached is
@@ -423,7 +442,9 @@ idle when the capture state is Idle or Done, init is done and no RUN_INIT is
 pending or playing, both queues are empty, no AXI transaction is in flight,
 the data path is quiet, and no PHY or controller update is requested or
 acknowledged. An idle counter counts consecutive idle cycles and clears when
-the block is not idle. Refresh commands do not clear it.
+the block is not idle. Refresh commands and updates do not clear it, and
+entry waits while an update is requested or acknowledged, so periodic
+updates cannot keep the block out of self-refresh.
 
 * Active to PdEntry when the counter reaches ``idle_pd`` (not zero). PdEntry
   requests PDE from the scheduler, which first closes every bank with PREab
@@ -442,6 +463,9 @@ the block is not idle. Refresh commands do not clear it.
 * After a refresh that woke power-down, the unit pulls in down to minus the
   limit with REFab and, with the idle counter still at or past ``idle_pd``,
   enters power-down again at once.
+* Work that arrives in PdEntry, SrEntry, or PdExit on the way to SrEntry
+  returns the unit to Active. A PDE or SRE already placed completes, and the
+  exit follows after tPD or tCSR.
 
 Power-down does not stop the refresh interval. Self-refresh stops the
 refresh account: while the device refreshes itself the debt and the interval
@@ -454,7 +478,11 @@ A PHY update requested in power-down or self-refresh is acknowledged without
 an exit, because no command is pending and no data phase is in flight, so
 the ack comes within a few cycles. An exit wanted during the update waits
 for the update to end. A controller update due in either state wakes the bus
-first and is requested once it is Active.
+first, is requested once it is Active, and the unit returns to the state
+afterwards with the idle count kept.
+
+tXS is tRFC1 + 10 ns (732 clocks) in either refresh mode, because the device
+may still be running a normal-mode refresh when SRX arrives.
 
 The timing engine tracks tCPDED (PDE to any other command), tPD (PDE to
 PDX), tCSR (SRE to SRX), tXP (PDX to the next command) and tXS (SRX to the
@@ -466,11 +494,16 @@ Init and PHY update
 
 The init player drives ``dfi_init_start`` after reset, then plays the init
 table on RUN_INIT exactly as written, with the scheduler held. A RUN_INIT
-accepted in power-down or self-refresh first waits for the bus to wake. The
-commands it plays are seen by the scheduler's state. Each played ACT, PRE,
-PREab and REFab is passed, in play order and at most one a cycle through a
-four-entry event FIFO, to the bank table as a bank event, which the queues
-also see. When the last wait has passed and the FIFO is empty, the player
+accepted in power-down or self-refresh first waits for the bus to wake.
+Before the first entry, the player quiesces the scheduler as for an update
+and waits tRFC + tCWL + 8 + tWR clocks, so that a refresh, a write's
+recovery or any other spacing started before RUN_INIT has expired when the
+table starts. The commands it plays are seen by the scheduler's state. Each
+played ACT, PRE, PREab and REFab is passed, in play order and at most one a
+cycle through a four-entry event FIFO, to the bank table as a bank event,
+which the queues also see. The player stalls while the FIFO is full, which
+only stretches a wait. REFsb is refused in the table at write, because a
+played REFsb would fall outside the refresh unit's rounds. When the last wait has passed and the FIFO is empty, the player
 pulses ``init_flush``, and the timing engine loads every timer with its full
 spacing, as if every command had just been issued to every bank. This is
 conservative: a played ACT, REFab or REFsb near the end of the table cannot
@@ -480,9 +513,11 @@ the table. A table may therefore end with banks open or with a refresh.
 On a PHY update request, the scheduler stops issuing at once, even in the
 middle of a write drain. The ack is raised when no command is in the pipeline
 and the last data phase has passed. A request that arrives while the table
-plays is held until the current entry's wait ends, and the table resumes
-after the update. The ``phyupd_limit`` bound therefore includes at most one
-entry's wait, and the interface document states it so. Controller updates at
+plays is acknowledged once the current entry's command and data phases are
+done, the entry's wait keeps counting, and the next entry plays only after
+both the wait and the update have ended, so the ``phyupd_limit`` bound holds
+during a table too. A controller update that falls due during a table is
+requested after it. Controller updates at
 ``ctrlupd_interval`` use the same quiesce. Refresh debt keeps growing during
 an update and is paid afterwards. RUN_INIT is refused while an update is
 requested or acknowledged and while capture is armed.
@@ -615,16 +650,20 @@ it is four times the queue depth. The capture path therefore absorbs
        before the ack and 14 of restart after the drop
      - 156
      - the test's update length
-   * - REFsb of capture's own index, when forced at the limit: write to
-       PRE 118 clocks, tRP 39, tRFCsb 312, tRCD 39
+   * - REFsb of capture's own index, taken at ``wm_low`` about every 3.2
+       dwells: write to PRE 118 clocks, tRP 39, tRFCsb 312, tRCD 39
      - 127
-     - happens only if the dwell-boundary refresh was missed
+     - absorbed by the write queue's 48 free entries
    * - one read phase: a batch of 8 reads, the write-to-read turnaround of
        46 clocks and read-to-write of 2
      - 28
      - exit R2 or R3
 
-The longest single stall is the PHY update, 156 of the 204 cycles. The
+The longest single stall is the PHY update, 156 of the 204 cycles. A PHY
+update that starts during the REFsb of capture's index stops capture writes
+for 127 + 156 = 283 cycles, and because that REFsb is taken only at
+``wm_low``, the queue then has 144 cycles of room, so the budget for that
+case is 156 + 144 = 300 cycles. The
 longest PHY update the buffers cover is 204 - 28 = 176 cycles from ack to
 drop, because quiesce and restart add 28, and the test uses 128. A read phase and a forced REFsb never overlap
 an update, because the scheduler issues nothing during it.
@@ -639,8 +678,10 @@ Host read latency
 
 A read that arrives in a write phase waits for a batch (about 128 cycles at
 the test's rate) and for the write queue to drain to ``wm_low``. A read
-accepted at the start of a PHY update waits about 156 cycles more, plus the
-drain of a full write queue (48 bursts at a net 1/6 burst a cycle, about 290
-cycles), about 600 cycles in all against the 1,024-cycle limit. A read that
+accepted at the start of a PHY update that began at ``wm_high`` waits the
+156 cycles of the update, then the drain of 84 bursts (the 64 in a full
+queue less ``wm_low``, and 36 bursts of records held in the FIFOs) at a net
+1/6 burst a cycle, about 504 cycles, about 700 cycles in all against the
+1,024-cycle limit. A read that
 conflicts with a row that capture holds open is served through the conflict
 threshold (250 cycles), and the age cap (900 cycles) bounds the worst case.

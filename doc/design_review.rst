@@ -206,3 +206,110 @@ in the specification before RTL.
        oldest urgent request decides the mode, which is held until its
        column command has issued.
      - pipeline model (run); urgent_pair_one_bank (planned, not yet written)
+
+Review of the rework
+--------------------
+
+The rework of the capture write window, the mode rules, the select pipeline,
+the power states and the init table's bank tracking was reviewed as a plan
+by a reviewer who had only the requirements and the plan. Its twelve cases
+were fixed in the plan before the RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - After reset the mode is Read with no read queued, and a switch needs a
+       column command in the current phase, so capture writes never issue.
+       In a second case an urgent write takes the bank of the read hit that
+       allowed a switch to Read, and the read phase has no hit and cannot
+       leave.
+     - high
+     - A switch is also allowed away from an empty queue. Until the first
+       column command of a phase, no PRE goes to a bank holding a ready hit
+       of the current mode, except an urgent refresh's.
+     - mode assertions in every test, scheduler testbench
+   * - D2
+     - Capture's own index blocks every round for a whole dwell, so at most
+       one round closes per dwell while 1.31 fall due. The debt reaches the
+       limit about every 3.2 dwells, and a forced REFsb of capture's index
+       during a PHY update stops capture writes for 283 cycles against a
+       204-cycle budget.
+     - high
+     - The REFsb of capture's index is taken before the limit, when the
+       write queue is at ``wm_low``, so 144 cycles of queue room absorb it.
+       The budget counts that case.
+     - zero_loss
+   * - D3
+     - RUN_INIT is accepted one cycle after a REFab or a WR, and the first
+       entry plays inside tRFC or before write recovery.
+     - high
+     - The player quiesces the scheduler and waits tRFC + tCWL + 8 + tWR
+       before the first entry.
+     - init_open_bank
+   * - D4
+     - An urgent capture write hit waits behind four older host write hits,
+       because column candidates are reduced by age alone, and misses the
+       8-cycle urgent bound.
+     - medium
+     - Urgent candidates go first among column commands too.
+     - urgent bound assertion
+   * - D5
+     - The interface still gave a 64-burst capture window.
+     - medium
+     - The interface states 256.
+     - r3_window
+   * - D6
+     - A table that closes 32 banks with PRE two clocks apart plays two bank
+       events a cycle and overflows the four-entry event FIFO.
+     - medium
+     - The player stalls while the FIFO is full, which only stretches a wait.
+     - init_open_bank
+   * - D7
+     - A table ending with a REFsb leaves the refresh unit's round mask empty,
+       so the next round can refresh that index twice.
+     - medium
+     - A REFsb entry is refused at INIT_TABLE write.
+     - run_init_during_update
+   * - D8
+     - A controller update falls due during a long table and is acknowledged
+       while entries play.
+     - medium
+     - A controller update due during a table is requested after it.
+     - run_init_during_update
+   * - D9
+     - Every PHY update cleared the idle counter, so with an update every
+       5,000 cycles and ``idle_sr`` at 20,000 self-refresh was never entered,
+       and a PHY request in power-down forced an exit.
+     - medium
+     - Updates do not clear the idle counter and do not end a power state.
+       Entry waits while an update is active.
+     - power_phyupd
+   * - D10
+     - A request that arrives during the PREab before PDE, or while SRE waits
+       for refreshes to be paid, had no defined outcome, and the latency
+       bound was relative to an undefined state.
+     - medium
+     - Work in any entry state returns to Active, completing a command
+       already placed. The bound is absolute from the AR handshake.
+     - pd_entry_exit, sr_entry_exit
+   * - D11
+     - A PHY update request during a table waited for the current entry's
+       wait, up to 16,384 cycles, far beyond any ``phyupd_limit``.
+     - medium
+     - The ack comes once the entry's command and data are done, and the
+       wait keeps counting during the update.
+     - run_init_during_update
+   * - D12
+     - The host read latency after an update was counted as 600 cycles, but
+       84 bursts are then queued, about 700 cycles. tXS was tRFC2 + 10 ns,
+       shorter than a normal-mode refresh the device may run at SRX.
+     - medium
+     - Both figures corrected, tXS is tRFC1 + 10 ns (732 clocks).
+     - zero_loss latency histogram, sr_entry_exit

@@ -353,12 +353,13 @@ fine-granularity refresh (FGR) mode for a 16 Gb x8 device at 0.4167 ns.
      - 4680
      - 72
      - 18
-     - 408
+     - 732
      - 1
 
 In FGR mode tRFC is the REFab time (tRFC2) and tREFI is the FGR interval. In
 normal mode the same device needs tRFC 708 and tREFI 9360, and REFsb is not
-allowed. The controller derives these spacings:
+allowed. tXS covers a normal-mode refresh that the device may still be running
+when SRX arrives, so it is tRFC1 + 10 ns in either mode. The controller derives these spacings:
 
 .. list-table:: Derived spacings
    :header-rows: 1
@@ -580,7 +581,7 @@ above.
 
 Capture writes complete out of order, so ``C`` can lag ``H`` while one old
 burst waits. Capture hands a burst to the write queue only while it is fewer
-than 64 bursts ahead of the committed burst. After capture stops and every
+than 256 bursts ahead of the committed burst. After capture stops and every
 capture write has completed, commit equals the address of record ``H``.
 Records between oldest and commit can be read by the host and contain exactly
 what was captured.
@@ -930,7 +931,7 @@ RUN_INIT reads directly.
    * - 0x058
      - T_PD
      - tXP [7:0], tXS [25:16]
-     - 18, 408
+     - 18, 732
    * - 0x05C
      - REF_CTRL
      - fgr_mode [0], refsb_enable [1], refresh_limit [7:4]
@@ -1084,20 +1085,29 @@ in one slot and waits its wait count in DRAM clocks before the next. The
 scheduler issues nothing while the table plays, and INIT_DONE is set when
 the last wait has passed.
 
-A table may end with banks open or with a refresh in progress. The block
-tracks the bank state that the played ACT, PRE, PREab and REFab commands
-leave, and after the last wait it treats every timing constraint as if every
-command had just been issued to every bank. The first scheduler command after
+Before the first entry plays, the scheduler is quiesced as for an update,
+and the player then waits tRFC + tCWL + 8 + tWR DRAM clocks, so that no
+refresh, write recovery or other spacing of a command issued before RUN_INIT
+is still running when the table starts. A table may end with banks open or
+with a REFab in progress. The block tracks the bank state that the played
+ACT, PRE, PREab and REFab commands leave, and after the last wait it treats
+every timing constraint as if every command had just been issued to every
+bank. The player may stretch a wait by a few cycles to pass these bank
+changes on, which is legal because waits are minimum spacings. A word-0
+write of an INIT_TABLE entry whose command is REFsb completes with PSLVERR
+and changes nothing, because a REFsb played outside the block's refresh
+rounds would break the round rule. The first scheduler command after
 the table therefore comes no earlier than the longest spacing of the timing
 set (at most tRFC) after the last wait, and it is legal for the state the
 table left.
 
-A PHY update request that arrives while the table plays is held until the
-current entry's wait has passed, then acknowledged as below, and the table
-continues after the request drops. For a request that arrives during the
-table, the ``phyupd_limit`` bound below is counted from the end of the
-current entry's wait, because the table's waits are the firmware's minimum
-spacings and cutting one would break the DRAM's init sequence.
+A PHY update request that arrives while the table plays is acknowledged, as
+below, once the current entry's command and its data phases are done. The
+current wait goes on counting during the update, and the next entry plays
+only after both the wait and the update have ended, so a wait is only ever
+stretched. The ``phyupd_limit`` bound holds during a table as at any other
+time. A controller update that falls due while the table plays is requested
+after the table ends.
 
 
 On ``dfi_phyupd_req`` the scheduler stops issuing at once, also in the middle
@@ -1130,14 +1140,22 @@ Row commands go to the oldest request whose ACT or PRE is legal, and a PRE is
 taken only when no request of the current mode hits the bank's open row. A
 request of the other mode that has waited ``conflict_threshold`` cycles
 reserves its bank, and a request that has waited ``age_cap`` cycles (a
-capture write ``capture_age_cap`` cycles) is urgent and goes first.
+capture write ``capture_age_cap`` cycles) is urgent. Urgent requests go
+before all others, among column commands as among row commands, and the
+oldest urgent request first.
 
 The mode is Read or Write. A ready hit is a pending, unblocked request whose
 bank is open on its row, whose bank is not reserved for another row and whose
 bank index has no urgent refresh. A mode switch needs a ready hit of the
-target queue and at least one column command since the previous switch, so
-the mode never switches twice without a column command between. With those,
-the mode switches on the first of these exits.
+target queue and ``switch_ok``. ``switch_ok`` is true once a column command
+has issued since the previous switch, and also while the current queue has
+no pending request (after reset, for example). So the mode never switches
+twice without a column command between, except away from an empty queue.
+Until the first column command of a phase, no PRE goes to a bank that holds a
+ready hit of the current mode, except the PRE of an urgent refresh, so the
+hit that allowed the switch survives it. While the current queue holds an
+urgent request, only an older urgent request of the other queue can switch
+the mode. With those, the mode switches on the first of these exits.
 
 .. list-table:: Mode exits
    :header-rows: 1
@@ -1190,8 +1208,8 @@ switch is the number of unblocked reads then pending. After reset the mode is
 Read.
 
 Two bounds hold whenever no refresh, update, power state or init holds the
-bus. The urgent bound: an urgent request that is a ready hit of the current
-mode, with its timers met, issues within 8 cycles. The idle bound: the DFI
+bus. The urgent bound: the oldest urgent request that is a ready hit of the
+current mode, with its timers met, issues within 8 cycles. The idle bound: the DFI
 carries no command for at most 24 cycles while either queue holds a ready
 hit whose timers are met.
 
@@ -1200,20 +1218,25 @@ Power-down and self-refresh
 
 The block is idle when the capture state is Idle or Done, init is done and
 no RUN_INIT is pending or playing, both queues are empty, no AXI transaction
-is in flight, no write data is still to leave the DFI and no read data is
-still to return, and no PHY or controller update is requested or
-acknowledged. An idle counter counts consecutive idle cycles. Refresh
-commands do not clear it.
+is in flight, no write data is still to leave the DFI, and no read data is
+still to return. An idle counter counts consecutive idle cycles. Refresh
+commands and updates do not clear it, and an update does not make the block
+leave a power state by itself. Entry waits while a PHY or controller update
+is requested or acknowledged.
 
 When the counter reaches ``idle_pd`` (not zero) the block closes every bank
 with PREab and issues PDE. When it reaches ``idle_sr`` (not zero) the block
 leaves power-down if it is in it, pays every owed refresh round, closes every
 bank and issues SRE. A zero field disables its state. While in either state
 the DFI carries no command but the exit command, PDX or SRX. The block leaves
-the state when it stops being idle (an AXI request accepted, ARM, RUN_INIT,
-a controller update due) and, in power-down only, when the refresh debt
-reaches ``refresh_limit``. It then pays the refreshes owed, pulls in as
-when idle, and enters power-down again once the idle count allows.
+the state when work arrives (an AXI request accepted, ARM, RUN_INIT, a
+controller update due) and, in power-down only, when the refresh debt reaches
+``refresh_limit``. After a refresh wake it pays the refreshes owed, pulls in
+as when idle, and enters power-down again at once, because the idle count is
+kept. Work that arrives while the block closes banks or pays refreshes before
+PDE or SRE, or while it leaves power-down on its way to self-refresh, returns
+it to the active state. A PDE or SRE already placed on the DFI completes,
+and the exit follows after tPD or tCSR.
 
 .. list-table:: Power timing, DRAM clocks
    :header-rows: 1
@@ -1235,8 +1258,8 @@ when idle, and enters power-down again once the idle count allows.
      - PDX to the next command
      - 18
    * - tXS
-     - SRX to the next command
-     - 408
+     - SRX to the next command, tRFC1 + 10 ns
+     - 732
 
 PDE and SRE are issued only with every bank closed, tRP after the PREab,
 tRFC or tRFCsb after the last refresh, and after the last write's data and
@@ -1245,14 +1268,16 @@ refresh account is frozen, and at SRX the debt is zero, no round is open and
 the interval restarts, because the device has refreshed every row itself. The
 first refresh after SRX is therefore due one tREFI after it, as after init.
 
-A host read accepted in power-down has its first R beat at most
-(tPD + tXP) / 4 + 16 cycles later than the same read accepted while the bus
-is active and idle, and in self-refresh at most (tCSR + tXS) / 4 + 16 cycles
-later (divisions rounded up). A request that arrives while the block pays
-refreshes before SRE cancels the entry. A PHY update
-request in either state is acknowledged without leaving it, within the
-``phyupd_limit`` bound, and an exit wanted meanwhile waits for the request to
-drop. A controller update due in either state wakes the bus first.
+A host read accepted in power-down, with no other request queued, has its
+first R beat within (tPD + tXP + tRCD + tCL + 8) / 4 + 24 cycles of its AR
+handshake, which is 55 cycles with the reset set. In self-refresh the bound
+is (tCSR + tXS + tRCD + tCL + 8) / 4 + 24 cycles, 238 with the reset set.
+Divisions round up.
+
+A PHY update request in either state is acknowledged without leaving it,
+within the ``phyupd_limit`` bound, and an exit wanted meanwhile waits for the
+request to drop. A controller update due in either state wakes the bus
+first, and the block returns to the state after it without a new idle count.
 
 Reset
 -----

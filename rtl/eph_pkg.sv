@@ -204,7 +204,7 @@ package eph_pkg;
     trefi: 16'd4680,
     trefsbrd: 8'd72,
     txp: 8'd18,
-    txs: 10'd408,
+    txs: 10'd732,
     tpd: 8'd18,
     tcsr: 8'd36,
     tcpded: 8'd12,
