@@ -97,8 +97,10 @@ module eph_ingress_lane
 
   assign sample_ts   = ts_t'(sample_record.ts);
 
-  // heartbeat_max holds heartbeats of earlier cycles only
-  assign order_error = sample_valid && ((sample_ts < last_ts) || (sample_ts < heartbeat_max));
+  // Heartbeat_max holds heartbeats of earlier cycles only. The all-ones timestamp is refused
+  // because no bound could ever pass it, and an all-ones heartbeat ends the stream.
+  assign order_error = sample_valid &&
+      ((sample_ts < last_ts) || (sample_ts < heartbeat_max) || (sample_ts == '1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,6 +283,11 @@ module eph_ingress_lane
     end
   end
 
+  eph_lane_no_reserved_ts :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> (push_record.ts != '1));
+  eph_lane_ended_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sample_valid && heartbeat_max == '1) |-> order_error);
   eph_lane_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {write_hold, write_marker, write_accept}
