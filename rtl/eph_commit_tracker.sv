@@ -5,15 +5,21 @@ module eph_commit_tracker
     parameter type wr_done_t = eph_wr_done_t
 ) (
     input logic clk,
+    // the assertions also use reset, to disable themselves
+    // verilator lint_off SYNCASYNCNET
     input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
 
-    // new capture
+    // new capture, and the buffer it writes
     input logic clear,
-    input logic [BurstAddrWidth:0] clear_pos,
+    input eph_burst_addr_t clear_base,
+    input eph_burst_addr_t clear_size_m1,
+    input eph_burst_addr_t base,
+    input eph_burst_addr_t size_m1,
 
-    // burst handed to the write queue, with the record position after it
+    // burst handed to the write queue; a half burst is the last of a capture
     input logic hand_valid,
-    input logic [BurstAddrWidth:0] hand_end,
+    input logic hand_half,
     output logic [CFG.tag_width-1:0] next_tag,
     output logic window_full,
 
@@ -29,71 +35,50 @@ module eph_commit_tracker
 
   localparam int TagWidth = CFG.tag_width;
   localparam int Window = 1 << TagWidth;
-  localparam int RunWidth = 2 * Window;
 
   typedef logic [TagWidth:0] seq_t;
+  typedef logic [TagWidth-1:0] tag_t;
 
   // sequence numbers carry one bit above the tag, so a full window differs from an empty one
   seq_t hand_seq;
   seq_t commit_seq;
   seq_t in_flight;
   logic [Window-1:0] done_bits;
-  logic [BurstAddrWidth:0] end_pos[Window];
+  logic last_half;
 
+  // completion, registered before it sets its bit
   logic done_set_valid;
-  logic [TagWidth-1:0] done_set_tag;
-  logic moved;
+  tag_t done_set_tag;
 
-  logic [Window-1:0] below;
-  logic [RunWidth-1:0] run_in;
-  logic [RunWidth-1:0] run;
-  logic [RunWidth-1:0] run_end;
-  logic [TagWidth:0] stop_position;
-  logic [Window-1:0] retire_bits;
-  logic [Window-1:0] set_bits;
-  seq_t commit_seq_next;
+  // committed burst address
+  eph_burst_addr_t commit_burst;
+  eph_burst_addr_t commit_left;
+  logic commit_at_end;
+  eph_burst_addr_t commit_next;
+
+  tag_t head_tag;
   logic advance;
-  logic [TagWidth-1:0] last_tag;
+  logic advance_half;
+  logic [Window-1:0] set_bits;
+  logic [Window-1:0] retire_bits;
 
   assign in_flight = hand_seq - commit_seq;
   assign window_full = in_flight[TagWidth];
   assign next_tag = hand_seq[TagWidth-1:0];
-  assign idle = (in_flight == '0) && !done_set_valid && !moved;
+  assign idle = (in_flight == '0) && !done_set_valid;
 
-  // run of completed tags from the commit pointer
-  // The doubled vector holds the window from commit_seq upward without a rotator: positions
-  // below the pointer read as done in the low copy and as open in the high copy.
+  // The pointer moves over one completed burst a cycle. Completions come at most one every two
+  // cycles, so it keeps up without a search across the window.
+  assign head_tag = commit_seq[TagWidth-1:0];
+  assign advance = done_bits[head_tag];
+  assign advance_half = last_half && (in_flight == seq_t'(1));
+  assign commit_next = commit_at_end ? base : commit_burst + 1'b1;
+
   always_comb begin
-    for (int k = 0; k < Window; k++) begin
-      below[k] = (k < int'(commit_seq[TagWidth-1:0]));
-    end
-    run_in = {done_bits & below, done_bits | below};
-
-    run = run_in;
-    for (int span = 1; span < RunWidth; span = span * 2) begin
-      run = run & ((run << span) | RunWidth'((RunWidth'(1) << span) - 1));
-    end
-
-    // the first open position ends the run
-    run_end = ~run & {run[RunWidth-2:0], 1'b1};
-    stop_position = '0;
-    for (int position = 0; position < RunWidth; position++) begin
-      if (run_end[position]) begin
-        stop_position = stop_position | (TagWidth + 1)'(position);
-      end
-    end
-
-    for (int k = 0; k < Window; k++) begin
-      retire_bits[k] = (run[k] & ~below[k]) | run[k+Window];
-    end
-
-    advance = |retire_bits;
-    commit_seq_next = {commit_seq[TagWidth] ^ stop_position[TagWidth], stop_position[TagWidth-1:0]};
-
     set_bits = '0;
-    if (done_set_valid) begin
-      set_bits[done_set_tag] = 1'b1;
-    end
+    retire_bits = '0;
+    set_bits[done_set_tag] = done_set_valid;
+    retire_bits[head_tag] = advance;
   end
 
   // completion bitmap and pointers
@@ -102,85 +87,95 @@ module eph_commit_tracker
       hand_seq <= '0;
       commit_seq <= '0;
       done_bits <= '0;
+      last_half <= 1'b0;
       done_set_valid <= 1'b0;
       done_set_tag <= '0;
-      moved <= 1'b0;
     end else if (clear) begin
       hand_seq <= '0;
       commit_seq <= '0;
       done_bits <= '0;
+      last_half <= 1'b0;
       done_set_valid <= 1'b0;
-      done_set_tag <= '0;
-      moved <= 1'b0;
     end else begin
       if (hand_valid) begin
-        hand_seq <= hand_seq + 1'b1;
+        hand_seq  <= hand_seq + 1'b1;
+        last_half <= hand_half;
+      end
+      if (advance) begin
+        commit_seq <= commit_seq + 1'b1;
       end
       done_set_valid <= wr_done_valid && wr_done.capture;
-      done_set_tag <= wr_done.tag;
+      done_set_tag <= TagWidth'(wr_done.tag);
       done_bits <= (done_bits & ~retire_bits) | set_bits;
-      commit_seq <= commit_seq_next;
-      moved <= advance;
     end
   end
 
-  // record position after each burst, read back when the pointer passes it
-  always_ff @(posedge clk) begin
-    if (hand_valid) begin
-      end_pos[hand_seq[TagWidth-1:0]] <= hand_end;
-    end
-  end
-
-  assign last_tag = commit_seq[TagWidth-1:0] - 1'b1;
-
+  // record position after the committed prefix
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_pos <= '0;
+      commit_burst <= '0;
+      commit_left <= '0;
+      commit_at_end <= 1'b0;
     end else if (clear) begin
-      commit_pos <= clear_pos;
-    end else if (moved) begin
-      commit_pos <= end_pos[last_tag];
+      commit_pos <= {clear_base, 1'b0};
+      commit_burst <= clear_base;
+      commit_left <= clear_size_m1;
+      commit_at_end <= (clear_size_m1 == '0);
+    end else if (advance && advance_half) begin
+      commit_pos <= {commit_burst, 1'b1};
+    end else if (advance) begin
+      commit_pos <= {commit_next, 1'b0};
+      commit_burst <= commit_next;
+      commit_left <= commit_at_end ? size_m1 : commit_left - 1'b1;
+      commit_at_end <= commit_at_end ? (size_m1 == '0) : (commit_left == BurstAddrWidth'(1));
     end
   end
 
 `ifndef SYNTHESIS
-  function automatic logic [Window-1:0] flight_mask(input seq_t first, input seq_t count);
-    logic [Window-1:0] mask;
-    mask = '0;
+  logic [Window-1:0] in_window;
+  tag_t done_offset;
+
+  // tags from the commit pointer up to the hand pointer
+  always_comb begin
     for (int k = 0; k < Window; k++) begin
-      if (seq_t'(k) < count) begin
-        mask[(int'(first)+k)%Window] = 1'b1;
-      end
+      in_window[k] = seq_t'(tag_t'(k[TagWidth-1:0] - head_tag)) < in_flight;
     end
-    return mask;
-  endfunction
+  end
+
+  assign done_offset = TagWidth'(wr_done.tag) - head_tag;
 
   eph_commit_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight <= seq_t'(Window));
   eph_commit_no_hand_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) hand_valid |-> !window_full);
+  eph_commit_no_hand_after_half :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_valid |-> !last_half);
   eph_commit_done_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_done_valid && wr_done.capture) |->
-      flight_mask(
-      commit_seq, in_flight
-  ) [wr_done.tag]);
+      (wr_done_valid && wr_done.capture) |-> (seq_t'(done_offset) < in_flight));
   eph_commit_done_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       (wr_done_valid && wr_done.capture) |->
-      !(done_bits[wr_done.tag] || (done_set_valid && done_set_tag == wr_done.tag)));
+      !(done_bits[TagWidth'(wr_done.tag)] ||
+        (done_set_valid && done_set_tag == TagWidth'(wr_done.tag))));
   eph_commit_bits_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) (done_bits & ~flight_mask(
-      commit_seq, in_flight
-  )) == '0);
-  eph_commit_not_past_hand :
-  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> (seq_t'(commit_seq - $past(
-      commit_seq
-  )) <= $past(
-      in_flight
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) (done_bits & ~in_window) == '0);
+  eph_commit_set_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (set_bits & ~in_window) == '0);
+  eph_commit_empty_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_flight == '0) |-> (done_bits == '0));
+  eph_commit_retire_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (advance && !clear) |=> !done_bits[$past(head_tag)]);
+  eph_commit_one_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear |=> (seq_t'(commit_seq - $past(commit_seq)) <= seq_t'(1)));
   eph_commit_clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> idle);
+  eph_commit_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |=> (done_bits == '0 && in_flight == '0));
 `endif
 
 endmodule

@@ -331,6 +331,7 @@ module eph_dmc
       .clk(clk),
       .rst_n(rst_n_sync),
       .buffer_cfg(buffer_cfg),
+      .hash(hash),
       .arm(cmd_arm),
       .disarm(cmd_disarm),
       .force_trigger(cmd_force_trigger),
@@ -345,6 +346,7 @@ module eph_dmc
       .wq_ready(capture_wq_ready),
       .wr_done_valid(wr_done_valid),
       .wr_done(wr_done),
+      .next_index(capture_next_index),
       .state(capture_state),
       .trigger_addr(trigger_addr),
       .oldest_addr(oldest_addr),
@@ -546,7 +548,6 @@ module eph_dmc
 
   // not yet built: capture's busy indices, power states, init bank tracking
   assign capture_index_busy = '0;
-  assign capture_next_index = '0;
   assign pwr_valid = 1'b0;
   assign pwr_cmd = CmdNop;
   assign pwr_hold = 1'b0;

@@ -31,7 +31,7 @@ package eph_pkg;
     axi_max_reads: 32,
     axi_max_writes: 16,
     init_depth: 64,
-    tag_width: 6,
+    tag_width: 8,
     age_width: 12
   };
 
@@ -217,7 +217,7 @@ package eph_pkg;
     logic [LineBits-1:0] data;
     logic [LineBytes-1:0] mask;
     logic capture;
-    logic [5:0] tag;
+    logic [7:0] tag;
   } eph_wq_req_t;
 
   // read chunk, from AXI
@@ -230,7 +230,7 @@ package eph_pkg;
   typedef struct packed {
     logic [5:0] entry;
     logic capture;
-    logic [5:0] tag;
+    logic [7:0] tag;
   } eph_wr_done_t;
 
   // column command issued by the scheduler

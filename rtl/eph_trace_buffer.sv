@@ -12,6 +12,7 @@ module eph_trace_buffer
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
     input eph_buffer_cfg_t buffer_cfg,
+    input eph_hash_t hash,
 
     // commands
     input  logic arm,
@@ -32,6 +33,9 @@ module eph_trace_buffer
     input logic wq_ready,
     input logic wr_done_valid,
     input wr_done_t wr_done,
+
+    // bank index of the burst being filled, for the refresh unit
+    output logic [BankIndexBits-1:0] next_index,
 
     // status
     output eph_cap_state_e state,
@@ -83,6 +87,11 @@ module eph_trace_buffer
   pos_t out_end;
 
   logic hand_wrapped;
+
+  // next capture index; only the bank index of the map is used
+  // verilator lint_off UNUSEDSIGNAL
+  eph_dram_addr_t fill_dram;
+  // verilator lint_on UNUSEDSIGNAL
 
   // commit tracker
   logic [CFG.tag_width-1:0] next_tag;
@@ -298,6 +307,20 @@ module eph_trace_buffer
     end
   end
 
+  eph_addr_map u_fill_map (
+      .addr(fill_burst),
+      .hash(hash),
+      .dram_addr(fill_dram)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_index <= '0;
+    end else begin
+      next_index <= fill_dram.bank;
+    end
+  end
+
   eph_commit_tracker #(
       .CFG(CFG),
       .wr_done_t(wr_done_t)
@@ -305,9 +328,12 @@ module eph_trace_buffer
       .clk(clk),
       .rst_n(rst_n),
       .clear(arm_take),
-      .clear_pos({buffer_cfg.base, 1'b0}),
+      .clear_base(buffer_cfg.base),
+      .clear_size_m1(buffer_cfg.size - 1'b1),
+      .base(base_q),
+      .size_m1(size_m1_q),
       .hand_valid(hand),
-      .hand_end(out_end),
+      .hand_half(out_half),
       .next_tag(next_tag),
       .window_full(window_full),
       .wr_done_valid(wr_done_valid),
@@ -339,6 +365,11 @@ module eph_trace_buffer
   assert property (@(posedge clk) disable iff (!rst_n) (wq_valid && !wq_ready) |=> $stable(wq_req));
   eph_trace_wq_window :
   assert property (@(posedge clk) disable iff (!rst_n) wq_valid |-> !window_full);
+  eph_trace_arm_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_take |-> tracker_idle);
+  eph_trace_half_at_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hand && out_half) |-> (state_q == CapStopping && !half_valid));
   eph_trace_pair_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) pair |-> !out_valid);
   eph_trace_trigger_once :
