@@ -438,6 +438,7 @@ module eph_dmc
       .ent_capture(wq_capture),
       .ent_tag(wq_tag),
       .count(wq_count),
+      .capture_index_busy(capture_index_busy),
       .col_issue_valid(col_issue_valid),
       .col_issue(col_issue),
       .lookup_valid(lookup_valid),
@@ -547,7 +548,6 @@ module eph_dmc
   );
 
   // not yet built: capture's busy indices, power states, init bank tracking
-  assign capture_index_busy = '0;
   assign pwr_valid = 1'b0;
   assign pwr_cmd = CmdNop;
   assign pwr_hold = 1'b0;

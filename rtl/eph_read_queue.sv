@@ -10,10 +10,7 @@ module eph_read_queue
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input eph_hash_t hash,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // only the age limits are used here
     input eph_policy_t policy,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // read chunks from the AXI port
     input  logic    rq_valid,
@@ -59,13 +56,11 @@ module eph_read_queue
   localparam int IndexWidth = $clog2(Depth);
   localparam int WqIndexWidth = $clog2(CFG.wq_depth);
   localparam int SlotWidth = $clog2(CFG.ret_depth);
-  localparam int AgeWidth = CFG.age_width;
   localparam int ForwardDepth = 4;
 
   // entry state
   logic [Depth-1:0] occupied;
   logic [Depth-1:0][WqIndexWidth-1:0] blocker;
-  logic [Depth-1:0][AgeWidth-1:0] age;
 
   // registered insert stage
   logic stage_valid;
@@ -78,7 +73,6 @@ module eph_read_queue
   logic insert_blocked;
   logic [IndexWidth-1:0] insert_index;
   eph_dram_addr_t insert_dram;
-  logic insert_row_hit;
 
   // forwarding requests
   eph_fwd_req_t forward_push;
@@ -94,10 +88,6 @@ module eph_read_queue
   logic [IndexWidth-1:0] read_entry;
   logic [Depth-1:0] free_now;
   logic [Depth-1:0] unblock_now;
-  logic [Depth-1:0] evt_match;
-  logic [Depth-1:0] evt_row_hit;
-
-  assign queue_full = &occupied;
 
   // both resources are required, so ready never waits on the lookup
   assign stage_go   = stage_valid && !queue_full && !forward_full;
@@ -158,38 +148,41 @@ module eph_read_queue
 
   assign fwd_valid = !forward_empty;
 
-  // lowest free entry
-  always_comb begin
-    insert_index = '0;
-    for (int i = Depth - 1; i >= 0; i--) begin
-      if (!occupied[i]) begin
-        insert_index = i[IndexWidth-1:0];
-      end
-    end
-  end
-
   eph_addr_map u_addr_map (
       .addr(stage_req.addr),
       .hash(hash),
       .dram_addr(insert_dram)
   );
 
-  eph_insert_row_hit u_insert_row_hit (
-      .dram_addr(insert_dram),
+  // insert pick, ages and row hits
+  eph_queue_status #(
+      .Depth(Depth),
+      .AgeWidth(CFG.age_width)
+  ) u_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .policy(policy),
+      .occupied(occupied),
+      .waiting(ent_pending),
+      .capture('0),
+      .addr(ent_addr),
+      .insert_index(insert_index),
+      .full(queue_full),
+      .insert_valid(insert_valid),
+      .insert_addr(insert_dram),
       .bank_open(bank_open),
       .bank_row(bank_row),
       .bank_evt_valid(bank_evt_valid),
       .bank_evt(bank_evt),
-      .row_hit(insert_row_hit)
+      .row_hit(ent_row_hit),
+      .aged(ent_aged),
+      .urgent(ent_urgent)
   );
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       free_now[i] = read_issue && (read_entry == i[IndexWidth-1:0]);
       unblock_now[i] = write_issue && (col_issue.entry[WqIndexWidth-1:0] == blocker[i]);
-      evt_match[i] = bank_evt_valid &&
-          (bank_evt.all || (bank_evt.bank == eph_bank_id(ent_addr[i].bg, ent_addr[i].bank)));
-      evt_row_hit[i] = bank_evt.act && (bank_evt.row == ent_addr[i].row);
     end
   end
 
@@ -200,19 +193,9 @@ module eph_read_queue
       ent_blocked <= '0;
       blocker <= '0;
       ent_addr <= '0;
-      ent_row_hit <= '0;
       ent_slot <= '0;
-      age <= '0;
     end else begin
       for (int i = 0; i < Depth; i++) begin
-        if (evt_match[i]) begin
-          ent_row_hit[i] <= evt_row_hit[i];
-        end
-
-        if (occupied[i] && (age[i] != '1)) begin
-          age[i] <= age[i] + 1'b1;
-        end
-
         if (unblock_now[i]) begin
           ent_blocked[i] <= 1'b0;
         end
@@ -226,28 +209,13 @@ module eph_read_queue
           ent_blocked[i] <= insert_blocked;
           blocker[i] <= lookup_entry;
           ent_addr[i] <= insert_dram;
-          ent_row_hit[i] <= insert_row_hit;
           ent_slot[i] <= SlotWidth'(stage_req.slot);
-          age[i] <= '0;
         end
       end
     end
   end
 
-  // age flags, one cycle behind the counters; a blocked read is neither
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ent_urgent <= '0;
-      ent_aged   <= '0;
-    end else begin
-      for (int i = 0; i < Depth; i++) begin
-        ent_urgent[i] <= occupied[i] && !ent_blocked[i] && (32'(age[i]) >= 32'(policy.age_cap));
-        ent_aged[i] <= occupied[i] && !ent_blocked[i] &&
-            (32'(age[i]) >= 32'(policy.conflict_threshold));
-      end
-    end
-  end
-
+  // a blocked read is neither aged nor urgent
   assign ent_pending = occupied & ~ent_blocked;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -11,10 +11,7 @@ module eph_write_queue
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input eph_hash_t hash,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // only the age limits are used here
     input eph_policy_t policy,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // inserts
     input  logic    cap_valid,
@@ -40,6 +37,7 @@ module eph_write_queue
     output logic [CFG.wq_depth-1:0] ent_capture,
     output logic [CFG.wq_depth-1:0][CFG.tag_width-1:0] ent_tag,
     output logic [$clog2(CFG.wq_depth):0] count,
+    output logic [BanksPerGroup-1:0] capture_index_busy,
     input logic col_issue_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // the slot matters to the data path only
@@ -74,7 +72,6 @@ module eph_write_queue
   localparam int Depth = CFG.wq_depth;
   localparam int IndexWidth = $clog2(Depth);
   localparam int TagWidth = CFG.tag_width;
-  localparam int AgeWidth = CFG.age_width;
   localparam int PinWidth = $clog2(CFG.ret_depth + 1);
   localparam int BufferWidth = LineBytes + LineBits;
 
@@ -87,7 +84,6 @@ module eph_write_queue
   logic [Depth-1:0] full_mask;
   logic [Depth-1:0][IndexWidth-1:0] ahead_entry;
   eph_burst_addr_t [Depth-1:0] burst_addr;
-  logic [Depth-1:0][AgeWidth-1:0] age;
   logic [Depth-1:0][PinWidth-1:0] pins;
 
   // insert arbitration
@@ -99,7 +95,6 @@ module eph_write_queue
   wq_req_t insert_req;
   logic [IndexWidth-1:0] insert_index;
   eph_dram_addr_t insert_dram;
-  logic insert_row_hit;
   logic [Depth-1:0] insert_match;
   logic [IndexWidth-1:0] insert_ahead;
 
@@ -113,10 +108,9 @@ module eph_write_queue
   logic [Depth-1:0] free_now;
   logic [Depth-1:0][PinWidth-1:0] pins_next;
   logic [Depth-1:0] lookup_match;
-  logic [Depth-1:0] evt_match;
-  logic [Depth-1:0] evt_row_hit;
+  logic [Depth-1:0] capture_queued;
+  logic [BanksPerGroup-1:0][Depth-1:0] index_match;
 
-  assign queue_full = &occupied;
   assign cap_ready = !queue_full && !(axi_valid && prefer_axi);
   assign axi_ready = !queue_full && !(cap_valid && !prefer_axi);
   assign take_cap = cap_valid && cap_ready;
@@ -124,29 +118,35 @@ module eph_write_queue
   assign insert_valid = take_cap || take_axi;
   assign insert_req = take_axi ? axi_req : cap_req;
 
-  // lowest free entry
-  always_comb begin
-    insert_index = '0;
-    for (int i = Depth - 1; i >= 0; i--) begin
-      if (!occupied[i]) begin
-        insert_index = i[IndexWidth-1:0];
-      end
-    end
-  end
-
   eph_addr_map u_addr_map (
       .addr(insert_req.addr),
       .hash(hash),
       .dram_addr(insert_dram)
   );
 
-  eph_insert_row_hit u_insert_row_hit (
-      .dram_addr(insert_dram),
+  // insert pick, ages and row hits
+  eph_queue_status #(
+      .Depth(Depth),
+      .AgeWidth(CFG.age_width)
+  ) u_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .policy(policy),
+      .occupied(occupied),
+      .waiting(ent_pending),
+      .capture(ent_capture),
+      .addr(ent_addr),
+      .insert_index(insert_index),
+      .full(queue_full),
+      .insert_valid(insert_valid),
+      .insert_addr(insert_dram),
       .bank_open(bank_open),
       .bank_row(bank_row),
       .bank_evt_valid(bank_evt_valid),
       .bank_evt(bank_evt),
-      .row_hit(insert_row_hit)
+      .row_hit(ent_row_hit),
+      .aged(ent_aged),
+      .urgent(ent_urgent)
   );
 
   // per-entry decodes
@@ -186,15 +186,6 @@ module eph_write_queue
   assign lookup_hit  = lookup_valid && (|lookup_match);
   assign lookup_full = lookup_valid && (|(lookup_match & full_mask));
 
-  // row-hit update on this cycle's bank event
-  always_comb begin
-    for (int i = 0; i < Depth; i++) begin
-      evt_match[i] = bank_evt_valid &&
-          (bank_evt.all || (bank_evt.bank == eph_bank_id(ent_addr[i].bg, ent_addr[i].bank)));
-      evt_row_hit[i] = bank_evt.act && (bank_evt.row == ent_addr[i].row);
-    end
-  end
-
   // entry control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,10 +198,8 @@ module eph_write_queue
       ahead_entry <= '0;
       burst_addr <= '0;
       ent_addr <= '0;
-      ent_row_hit <= '0;
       ent_capture <= '0;
       ent_tag <= '0;
-      age <= '0;
       pins <= '0;
       prefer_axi <= 1'b0;
     end else begin
@@ -220,14 +209,6 @@ module eph_write_queue
 
       for (int i = 0; i < Depth; i++) begin
         pins[i] <= pins_next[i];
-
-        if (evt_match[i]) begin
-          ent_row_hit[i] <= evt_row_hit[i];
-        end
-
-        if (occupied[i] && (age[i] != '1)) begin
-          age[i] <= age[i] + 1'b1;
-        end
 
         if (issue_now[i]) begin
           issued[i] <= 1'b1;
@@ -259,26 +240,33 @@ module eph_write_queue
           ahead_entry[i] <= insert_ahead;
           burst_addr[i] <= insert_req.addr;
           ent_addr[i] <= insert_dram;
-          ent_row_hit[i] <= insert_row_hit;
           ent_capture[i] <= insert_req.capture;
           ent_tag[i] <= TagWidth'(insert_req.tag);
-          age[i] <= '0;
         end
       end
     end
   end
 
+  // a write held behind another is neither aged nor urgent
   assign ent_pending = occupied & ~issued & ~behind;
 
-  // age flags, one cycle behind the counters; a write held behind another is neither
+  // bank indices with a capture write still to issue
+  assign capture_queued = occupied & ~issued & ent_capture;
+
+  always_comb begin
+    for (int index = 0; index < BanksPerGroup; index++) begin
+      for (int i = 0; i < Depth; i++) begin
+        index_match[index][i] = (ent_addr[i].bank == BankIndexBits'(index));
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_urgent <= '0;
-      ent_aged   <= '0;
+      capture_index_busy <= '0;
     end else begin
-      for (int i = 0; i < Depth; i++) begin
-        ent_urgent[i] <= ent_pending[i] && (32'(age[i]) >= 32'(policy.age_cap));
-        ent_aged[i]   <= ent_pending[i] && (32'(age[i]) >= 32'(policy.conflict_threshold));
+      for (int index = 0; index < BanksPerGroup; index++) begin
+        capture_index_busy[index] <= |(capture_queued & index_match[index]);
       end
     end
   end

@@ -1,0 +1,144 @@
+module eph_queue_status
+  import eph_pkg::*;
+#(
+    parameter int unsigned Depth = 64,
+    parameter int unsigned AgeWidth = 12
+) (
+    input logic clk,
+    // assertions use the reset in disable iff, which lint counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the age limits are used here
+    input eph_policy_t policy,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // entries, as the owning queue keeps them
+    input logic [Depth-1:0] occupied,
+    input logic [Depth-1:0] waiting,
+    input logic [Depth-1:0] capture,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the column does not decide a row hit
+    input eph_dram_addr_t [Depth-1:0] addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // insert
+    output logic [$clog2(Depth)-1:0] insert_index,
+    output logic full,
+    input logic insert_valid,
+    input eph_dram_addr_t insert_addr,
+
+    // bank state
+    input logic [NumBanks-1:0] bank_open,
+    input logic [NumBanks-1:0][RowBits-1:0] bank_row,
+    input logic bank_evt_valid,
+    input eph_bank_evt_t bank_evt,
+
+    output logic [Depth-1:0] row_hit,
+    output logic [Depth-1:0] aged,
+    output logic [Depth-1:0] urgent
+);
+
+  localparam int IndexWidth = $clog2(Depth);
+
+  logic [Depth-1:0][AgeWidth-1:0] age;
+  logic [Depth-1:0] insert_here;
+  logic [Depth-1:0] evt_match;
+  logic [Depth-1:0] evt_row_hit;
+  logic insert_row_hit;
+
+  assign full = &occupied;
+
+  // lowest free entry
+  always_comb begin
+    insert_index = '0;
+    for (int i = Depth - 1; i >= 0; i--) begin
+      if (!occupied[i]) begin
+        insert_index = i[IndexWidth-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      insert_here[i] = insert_valid && (insert_index == i[IndexWidth-1:0]);
+    end
+  end
+
+  // row hits: this cycle's ACT or PRE updates every entry of its bank, and an insert sees it too
+  eph_insert_row_hit u_insert_row_hit (
+      .dram_addr(insert_addr),
+      .bank_open(bank_open),
+      .bank_row(bank_row),
+      .bank_evt_valid(bank_evt_valid),
+      .bank_evt(bank_evt),
+      .row_hit(insert_row_hit)
+  );
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      evt_match[i] = bank_evt_valid &&
+          (bank_evt.all || (bank_evt.bank == eph_bank_id(addr[i].bg, addr[i].bank)));
+      evt_row_hit[i] = bank_evt.act && (bank_evt.row == addr[i].row);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_hit <= '0;
+      age <= '0;
+    end else begin
+      for (int i = 0; i < Depth; i++) begin
+        if (insert_here[i]) begin
+          row_hit[i] <= insert_row_hit;
+          age[i] <= '0;
+        end else begin
+          if (evt_match[i]) begin
+            row_hit[i] <= evt_row_hit[i];
+          end
+          if (occupied[i] && (age[i] != '1)) begin
+            age[i] <= age[i] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Flags are one cycle behind the counters, and only a waiting entry carries them. A capture
+  // write is also urgent at the capture age cap.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent <= '0;
+      aged   <= '0;
+    end else begin
+      for (int i = 0; i < Depth; i++) begin
+        urgent[i] <= waiting[i] && ((32'(age[i]) >= 32'(policy.age_cap)) ||
+            (capture[i] && (32'(age[i]) >= 32'(policy.capture_age_cap))));
+        aged[i] <= waiting[i] && (32'(age[i]) >= 32'(policy.conflict_threshold));
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  eph_status_insert_free :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_valid |-> !full);
+  eph_status_insert_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !full |-> (!occupied[insert_index] &&
+                 ((occupied & ((Depth'(1) << insert_index) - 1'b1)) ==
+                  ((Depth'(1) << insert_index) - 1'b1))));
+  eph_status_waiting_occupied :
+  assert property (@(posedge clk) disable iff (!rst_n) (waiting & ~occupied) == '0);
+  eph_status_flags_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((urgent | aged) & ~$past(waiting)) == '0);
+  eph_status_insert_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      insert_valid |=> (age[$past(insert_index)] == '0));
+  eph_status_insert_row_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      insert_valid |=> (row_hit[$past(insert_index)] == $past(insert_row_hit)));
+`endif
+
+endmodule
