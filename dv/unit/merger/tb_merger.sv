@@ -152,6 +152,7 @@ module tb_merger;
   // directed records, one queue per stream
   eph_record_t directed_q[Streams][$];
   logic directed_hb_far = 1'b0;
+  logic [Streams-1:0] stream_ended = '0;
 
   longint unsigned loss_total = 0;
   longint unsigned order_error_total = 0;
@@ -310,6 +311,7 @@ module tb_merger;
             ) == 0) begin
           hb = rec.ts + ts_t'($urandom_range(1, 8));
         end
+        if (stream_ended[s]) hb = '1;
         if (!bad || !emit) promise[s] = max_ts(promise[s], hb);
 
         // a falling heartbeat now and then, which must be ignored
@@ -571,6 +573,80 @@ module tb_merger;
     checks_passed++;
   endtask
 
+  // the all-ones timestamp: refused as a record, and as a heartbeat it ends the stream
+  task automatic end_of_streams(input int ended);
+    eph_record_t expected[$];
+    eph_record_t rec;
+    longint unsigned errors_before = order_error_total;
+    ts_t mid = now_ts[0] + FarAhead / 2;
+
+    for (int s = 0; s < Streams; s++) directed_q[s].delete();
+    out_q.delete();
+    burst_stream = -1;
+    gen_mode = GenDirected;
+
+    // a record carrying the reserved value
+    directed_q[ended].push_back(make_record(ended, '1, seq_next[ended] & 8'hff));
+    step(40);
+    if (out_q.size() != 0 || order_error_total != errors_before + 1) begin
+      $fatal(1, "end of streams: all-ones record gave %0d outputs and %0d order errors",
+             out_q.size(), order_error_total - errors_before);
+    end
+
+    // one stream ends; the others must not wait on its last heartbeat
+    stream_ended[ended] = 1'b1;
+    step(5);
+    for (int k = 0; k < 4; k++) begin
+      for (int s = 0; s < Streams; s++) begin
+        if (s == ended) continue;
+        rec = make_record(s, mid + ts_t'(k), seq_next[s] & 8'hff);
+        seq_next[s]++;
+        directed_q[s].push_back(rec);
+        expected.push_back(rec);
+      end
+    end
+    directed_q[ended].push_back(make_record(ended, mid, seq_next[ended] & 8'hff));
+    step(8);
+    directed_hb_far = 1'b1;
+    step(100);
+    if (order_error_total != errors_before + 2) begin
+      $fatal(1, "end of streams: a record after the end gave %0d order errors in all",
+             order_error_total - errors_before);
+    end
+    if (out_q.size() != expected.size()) begin
+      $fatal(1, "end of streams: %0d of %0d records out past the ended stream", out_q.size(),
+             expected.size());
+    end
+
+    // every stream ends just after the largest timestamp allowed, which must still drain
+    for (int s = 0; s < Streams; s++) begin
+      if (s == ended) continue;
+      rec = make_record(s, '1 - 1, seq_next[s] & 8'hff);
+      seq_next[s]++;
+      directed_q[s].push_back(rec);
+      expected.push_back(rec);
+    end
+    step(3);
+    stream_ended = '1;
+    step(100);
+
+    if (out_q.size() != expected.size()) begin
+      $fatal(1, "end of streams: %0d records out, %0d expected", out_q.size(), expected.size());
+    end
+    foreach (expected[i]) begin
+      if (out_q[i] !== expected[i]) begin
+        $fatal(1, "end of streams: record %0d is stream %0d ts %0h, expected stream %0d ts %0h",
+               i, out_q[i].payload[39:32], out_q[i].ts, expected[i].payload[39:32],
+               expected[i].ts);
+      end
+    end
+    $display("end of streams: %0d records out in order, 2 order errors", out_q.size());
+    directed_hb_far = 1'b0;
+    gen_mode = GenOff;
+    out_q.delete();
+    checks_passed++;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("debug");
@@ -686,6 +762,9 @@ module tb_merger;
     overflow_burst(2, 155, 140, 1);
     // a longer burst overflows again after each resume
     overflow_burst(6, 220, -1, 0);
+
+    // streams end for good, so this comes last
+    end_of_streams(3);
 
     $display("tb_merger: %0d passed, 0 failed", checks_passed);
     $display("PASS tb_merger seed %0d", seed);
