@@ -25,6 +25,7 @@ module eph_queue_status
 
     // insert
     output logic [$clog2(Depth)-1:0] insert_index,
+    output logic [Depth-1:0] insert_select,
     output logic full,
     input logic insert_valid,
     input eph_dram_addr_t insert_addr,
@@ -50,7 +51,9 @@ module eph_queue_status
 
   assign full = &occupied;
 
-  // lowest free entry
+  // lowest free entry, one-hot for the entry enables and encoded for the RAM and age matrix
+  assign insert_select = ~occupied & (occupied + 1'b1);
+
   always_comb begin
     insert_index = '0;
     for (int i = Depth - 1; i >= 0; i--) begin
@@ -60,11 +63,7 @@ module eph_queue_status
     end
   end
 
-  always_comb begin
-    for (int i = 0; i < Depth; i++) begin
-      insert_here[i] = insert_valid && (insert_index == i[IndexWidth-1:0]);
-    end
-  end
+  assign insert_here = insert_valid ? insert_select : '0;
 
   // row hits: this cycle's ACT or PRE updates every entry of its bank, and an insert sees it too
   eph_insert_row_hit u_insert_row_hit (
@@ -121,6 +120,14 @@ module eph_queue_status
   end
 
 `ifndef SYNTHESIS
+  logic [Depth-1:0] capture_due;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      capture_due[i] = waiting[i] && capture[i] && (32'(age[i]) >= 32'(policy.capture_age_cap));
+    end
+  end
+
   eph_status_insert_free :
   assert property (@(posedge clk) disable iff (!rst_n) insert_valid |-> !full);
   eph_status_insert_lowest :
@@ -128,6 +135,12 @@ module eph_queue_status
       !full |-> (!occupied[insert_index] &&
                  ((occupied & ((Depth'(1) << insert_index) - 1'b1)) ==
                   ((Depth'(1) << insert_index) - 1'b1))));
+  eph_status_select_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !full |-> (insert_select == (Depth'(1) << insert_index)));
+  eph_status_capture_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 (urgent & $past(capture_due)) == $past(capture_due));
   eph_status_waiting_occupied :
   assert property (@(posedge clk) disable iff (!rst_n) (waiting & ~occupied) == '0);
   eph_status_flags_waiting :

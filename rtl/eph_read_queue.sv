@@ -72,6 +72,7 @@ module eph_read_queue
   logic insert_valid;
   logic insert_blocked;
   logic [IndexWidth-1:0] insert_index;
+  logic [Depth-1:0] insert_select;
   eph_dram_addr_t insert_dram;
 
   // forwarding requests
@@ -167,6 +168,7 @@ module eph_read_queue
       .capture('0),
       .addr(ent_addr),
       .insert_index(insert_index),
+      .insert_select(insert_select),
       .full(queue_full),
       .insert_valid(insert_valid),
       .insert_addr(insert_dram),
@@ -204,7 +206,7 @@ module eph_read_queue
           occupied[i] <= 1'b0;
         end
 
-        if (insert_valid && (insert_index == i[IndexWidth-1:0])) begin
+        if (insert_valid && insert_select[i]) begin
           occupied[i] <= 1'b1;
           ent_blocked[i] <= insert_blocked;
           blocker[i] <= lookup_entry;

@@ -94,6 +94,7 @@ module eph_write_queue
   logic insert_valid;
   wq_req_t insert_req;
   logic [IndexWidth-1:0] insert_index;
+  logic [Depth-1:0] insert_select;
   eph_dram_addr_t insert_dram;
   logic [Depth-1:0] insert_match;
   logic [IndexWidth-1:0] insert_ahead;
@@ -104,6 +105,8 @@ module eph_write_queue
   logic [Depth-1:0] issue_now;
   logic [Depth-1:0] pin_now;
   logic [Depth-1:0] unpin_now;
+  logic drain_valid;
+  logic [IndexWidth-1:0] drain_entry;
   logic [Depth-1:0] drain_now;
   logic [Depth-1:0] free_now;
   logic [Depth-1:0][PinWidth-1:0] pins_next;
@@ -137,6 +140,7 @@ module eph_write_queue
       .capture(ent_capture),
       .addr(ent_addr),
       .insert_index(insert_index),
+      .insert_select(insert_select),
       .full(queue_full),
       .insert_valid(insert_valid),
       .insert_addr(insert_dram),
@@ -149,6 +153,19 @@ module eph_write_queue
       .urgent(ent_urgent)
   );
 
+  // The DFI read of an entry frees it one cycle later. The read address comes straight from the
+  // data path's burst FIFO, and registering it keeps that FIFO's read out of the free logic and
+  // the age matrix, which fans out to every entry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_valid <= 1'b0;
+      drain_entry <= '0;
+    end else begin
+      drain_valid <= wdb_read_en && wdb_read_dfi;
+      drain_entry <= wdb_read_entry;
+    end
+  end
+
   // per-entry decodes
   assign write_issue = col_issue_valid && col_issue.write;
   assign issue_entry = col_issue.entry[IndexWidth-1:0];
@@ -158,7 +175,7 @@ module eph_write_queue
       issue_now[i] = write_issue && (issue_entry == i[IndexWidth-1:0]);
       pin_now[i]   = pin_valid && (pin_entry == i[IndexWidth-1:0]);
       unpin_now[i] = unpin_valid && (unpin_entry == i[IndexWidth-1:0]);
-      drain_now[i] = wdb_read_en && wdb_read_dfi && (wdb_read_entry == i[IndexWidth-1:0]);
+      drain_now[i] = drain_valid && (drain_entry == i[IndexWidth-1:0]);
       pins_next[i] = pins[i] + PinWidth'(pin_now[i]) - PinWidth'(unpin_now[i]);
       free_now[i]  = occupied[i] && (drained[i] || drain_now[i]) && (pins_next[i] == '0);
     end
@@ -230,7 +247,7 @@ module eph_write_queue
           occupied[i] <= 1'b0;
         end
 
-        if (insert_valid && (insert_index == i[IndexWidth-1:0])) begin
+        if (insert_valid && insert_select[i]) begin
           occupied[i] <= 1'b1;
           issued[i] <= 1'b0;
           behind[i] <= |insert_match;
@@ -355,7 +372,8 @@ module eph_write_queue
   eph_wq_drain_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
       (wdb_read_en && wdb_read_dfi) |-> (occupied[wdb_read_entry] && issued[wdb_read_entry] &&
-                                         !drained[wdb_read_entry]));
+                                         !drained[wdb_read_entry] &&
+                                         !(drain_valid && drain_entry == wdb_read_entry)));
   eph_wq_read_occupied :
   assert property (@(posedge clk) disable iff (!rst_n) wdb_read_en |-> occupied[wdb_read_entry]);
   eph_wq_lookup_unique :
