@@ -332,6 +332,15 @@ module eph_write_queue
   logic [Depth-1:0] issue_same_older;
   logic [Depth-1:0] behind_stale;
 
+  logic [Depth-1:0] capture_tag_taken;
+
+  // an unissued capture write's tag is unique, because the tag window is wider than the queue
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      capture_tag_taken[i] = capture_queued[i] && (ent_tag[i] == TagWidth'(cap_req.tag));
+    end
+  end
+
   // a held write must wait on a live, unissued write
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
@@ -380,6 +389,17 @@ module eph_write_queue
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_match));
   eph_wq_insert_match_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(insert_match));
+  eph_wq_cap_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cap_valid && !cap_ready) |=> (cap_valid && $stable(cap_req)));
+  eph_wq_axi_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_valid && !axi_ready) |=> (axi_valid && $stable(axi_req)));
+  eph_wq_capture_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) take_cap |-> (capture_tag_taken == '0));
+  eph_wq_capture_busy_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (capture_queued != '0) |=> capture_index_busy != '0);
   eph_wq_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= ($clog2(Depth) + 1)'(Depth));
 `endif
