@@ -547,7 +547,7 @@ module eph_dmc
       .evt(sched_evt)
   );
 
-  // not yet built: capture's busy indices, power states, init bank tracking
+  // not yet built: power states, init bank tracking
   assign pwr_valid = 1'b0;
   assign pwr_cmd = CmdNop;
   assign pwr_hold = 1'b0;
