@@ -73,6 +73,7 @@ module eph_read_queue
   logic insert_blocked;
   logic [IndexWidth-1:0] insert_index;
   logic [Depth-1:0] insert_select;
+  eph_dram_addr_t request_dram;
   eph_dram_addr_t insert_dram;
 
   // forwarding requests
@@ -94,14 +95,23 @@ module eph_read_queue
   assign stage_go   = stage_valid && !queue_full && !forward_full;
   assign rq_ready   = !stage_valid || stage_go;
 
+  // the hash is applied ahead of the stage register, to keep it off the insert path
+  eph_addr_map u_addr_map (
+      .addr(rq_req.addr),
+      .hash(hash),
+      .dram_addr(request_dram)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
       stage_req   <= '0;
+      insert_dram <= '0;
     end else if (rq_ready) begin
       stage_valid <= rq_valid;
       if (rq_valid) begin
-        stage_req <= rq_req;
+        stage_req   <= rq_req;
+        insert_dram <= request_dram;
       end
     end
   end
@@ -148,12 +158,6 @@ module eph_read_queue
   );
 
   assign fwd_valid = !forward_empty;
-
-  eph_addr_map u_addr_map (
-      .addr(stage_req.addr),
-      .hash(hash),
-      .dram_addr(insert_dram)
-  );
 
   // insert pick, ages and row hits
   eph_queue_status #(
