@@ -61,11 +61,21 @@ test: test-unit test-top
 model:
 	model/run.sh $(BUILD)/model
 
+# formal: every task of every job must end in PASS; a job file with tasks gets one folder a task
 formal:
+	@mkdir -p $(BUILD)/formal
 	@for job in formal/*/*.sby; do \
+	  name=$$(basename $$job .sby); rm -rf $(BUILD)/formal/$$name $(BUILD)/formal/$${name}_*; \
 	  echo "formal: $$job"; \
-	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job > /dev/null || { echo "formal: $$job FAILED"; exit 1; }; \
-	  grep -q "DONE (PASS" $(BUILD)/formal/$$(basename $$job .sby)/status || { echo "formal: $$job not proved"; exit 1; }; \
+	  sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
+	    || { tail -5 $(BUILD)/formal/$$name.log; echo "formal: $$job FAILED"; exit 1; }; \
+	  found=0; \
+	  for status in $(BUILD)/formal/$$name/status $(BUILD)/formal/$${name}_*/status; do \
+	    [ -f $$status ] || continue; found=1; \
+	    grep -q "^PASS" $$status || { echo "formal: $$status: $$(cat $$status)"; exit 1; }; \
+	    echo "formal: $$(basename $$(dirname $$status)) $$(cat $$status)"; \
+	  done; \
+	  [ $$found -eq 1 ] || { echo "formal: $$job left no status"; exit 1; }; \
 	done
 
 # coverage: the top-level tests on a build with line and branch points; only passing runs count
