@@ -167,8 +167,10 @@ count, and a line in the 64 x 512 write data buffer. Capture and AXI share
 one insert per cycle and alternate when both wait. An entry records, in its
 row of the age matrix, which entries are older. A write whose burst address
 matches an older unissued write is not pending until that write issues, so
-writes to one address issue in insert order. An entry is freed when its data
-has been read for the DFI and its pin count is zero.
+writes to one address issue in insert order. An entry is freed in the cycle
+after its data has been read for the DFI, once its pin count is zero. The
+free is registered to keep the data read path and the insert pick in
+separate cycles.
 
 Every entry of either queue counts its age in cycles from insert. It is
 aged at ``conflict_threshold`` and urgent at ``age_cap``. A capture write is
