@@ -9,12 +9,12 @@ module eph_timing_engine
 ) (
     input logic clk,
     input logic rst_n,
-    // refresh interval and power-down timings belong to the refresh unit
+    // the refresh interval and refresh mode belong to the refresh unit
     /* verilator lint_off UNUSEDSIGNAL */
     input eph_timing_t timing,
-    // not yet used: the init flush and power commands are not built
-    input logic flush,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic flush,
+
     output logic pde_look,
     output logic sre_look,
     output logic pdx_look,
@@ -63,6 +63,12 @@ module eph_timing_engine
   timer_t [FawDepth-1:0] faw_timer;
   logic block_first;
 
+  // power entry waits on every bank; the hold after PDE, SRE, PDX and SRX gates every command
+  timer_t entry_timer;
+  timer_t pd_exit_timer;
+  timer_t sr_exit_timer;
+  timer_t hold_timer;
+
   // derived spacings, registered from the static timing set; they reset to a value above any
   // real spacing, so that a command in the first cycle after reset is never placed early
   localparam timer_t SpacingReset = timer_t'(1) << (TimerWidth - 1);
@@ -72,6 +78,10 @@ module eph_timing_engine
   timer_t wr_to_pre;
   timer_t refsb_to_act;
   timer_t rd_to_wr_group;
+
+  function automatic timer_t longer(input timer_t first, input timer_t second);
+    return (first > second) ? first : second;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,6 +100,56 @@ module eph_timing_engine
           timer_t'(timing.trrd_s);
       rd_to_wr_group <= (timing.tccd_l > timing.tcl + 8'd10 - timing.tcwl) ?
           timer_t'(timing.tccd_l) : timer_t'(timing.tcl) + timer_t'(10) - timer_t'(timing.tcwl);
+    end
+  end
+
+  // flush loads, the longest spacing of each timer from slot 3 of the next cycle
+  localparam timer_t LastSlot = timer_t'(DfiPhases - 1);
+
+  timer_t flush_act;
+  timer_t flush_col;
+  timer_t flush_pre;
+  timer_t flush_act_group;
+  timer_t flush_rd_group;
+  timer_t flush_wr_group;
+  timer_t flush_act_rank;
+  timer_t flush_rd_rank;
+  timer_t flush_wr_rank;
+  timer_t flush_faw;
+  timer_t flush_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_act <= SpacingReset;
+      flush_col <= SpacingReset;
+      flush_pre <= SpacingReset;
+      flush_act_group <= SpacingReset;
+      flush_rd_group <= SpacingReset;
+      flush_wr_group <= SpacingReset;
+      flush_act_rank <= SpacingReset;
+      flush_rd_rank <= SpacingReset;
+      flush_wr_rank <= SpacingReset;
+      flush_faw <= SpacingReset;
+      flush_entry <= SpacingReset;
+    end else begin
+      flush_act <= longer(
+          longer(timer_t'(timing.trc), timer_t'(timing.trp)),
+          longer(timer_t'(timing.trfc), timer_t'(timing.trfcsb))
+      ) + LastSlot;
+      flush_col <= timer_t'(timing.trcd) + LastSlot;
+      flush_pre <= longer(longer(timer_t'(timing.tras), timer_t'(timing.trtp)), wr_to_pre) +
+          LastSlot;
+      flush_act_group <= timer_t'(timing.trrd_l) + LastSlot;
+      flush_rd_group <= longer(timer_t'(timing.tccd_l), wr_to_rd_l) + LastSlot;
+      flush_wr_group <= longer(timer_t'(timing.tccd_l_wr), rd_to_wr_group) + LastSlot;
+      flush_act_rank <= longer(timer_t'(timing.trrd_s), refsb_to_act) + LastSlot;
+      flush_rd_rank <= longer(timer_t'(timing.tccd_s), wr_to_rd_s) + LastSlot;
+      flush_wr_rank <= longer(timer_t'(timing.tccd_s), rd_to_wr) + LastSlot;
+      flush_faw <= timer_t'(timing.tfaw) + LastSlot;
+      flush_entry <= longer(
+          longer(timer_t'(timing.trp), wr_to_pre),
+          longer(timer_t'(timing.trfc), timer_t'(timing.trfcsb))
+      ) + LastSlot;
     end
   end
 
@@ -118,30 +178,53 @@ module eph_timing_engine
     return (load && loaded > decayed) ? loaded : decayed;
   endfunction
 
-  assign pde_look = 1'b0;
-  assign sre_look = 1'b0;
-  assign pdx_look = 1'b0;
-  assign srx_look = 1'b0;
+  // a row and a column load in one cycle; the three compares run side by side
+  function automatic timer_t update_both(input timer_t remaining, input logic row_load,
+                                         input logic [1:0] row_offset, input timer_t row_spacing,
+                                         input logic col_load, input logic [1:0] col_offset,
+                                         input timer_t col_spacing);
+    timer_t decayed;
+    timer_t row_loaded;
+    timer_t col_loaded;
+    decayed = decay(remaining);
+    row_loaded = row_load ? row_spacing + timer_t'(row_offset) : '0;
+    col_loaded = col_load ? col_spacing + timer_t'(col_offset) : '0;
+    if (col_loaded > decayed && col_loaded > row_loaded) return col_loaded;
+    if (row_loaded > decayed) return row_loaded;
+    return decayed;
+  endfunction
 
   // look-ahead readiness for the ready stage
+  logic hold_look;
+  logic [NumBanks-1:0] pre_timer_look;
+
+  assign hold_look = look_ready(hold_timer);
+  assign pde_look = hold_look && look_ready(entry_timer);
+  assign sre_look = pde_look;
+  assign pdx_look = hold_look && look_ready(pd_exit_timer);
+  assign srx_look = hold_look && look_ready(sr_exit_timer);
+
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      act_look[bank] = look_ready(act_timer[bank]) && look_ready(act_group_timer[bank%BankGroups])
-          && look_ready(act_rank_timer) && look_ready(faw_timer[FawDepth-1]);
-      pre_look[bank] = look_ready(pre_timer[bank]);
-      trcd_look[bank] = look_ready(col_timer[bank]);
-      rd_look[bank] = look_ready(col_timer[bank]) && look_ready(rd_group_timer[bank%BankGroups]) &&
-          look_ready(rd_rank_timer);
-      wr_look[bank] = look_ready(col_timer[bank]) && look_ready(wr_group_timer[bank%BankGroups]) &&
-          look_ready(wr_rank_timer);
+      pre_timer_look[bank] = look_ready(pre_timer[bank]);
+      act_look[bank] = hold_look && look_ready(act_timer[bank]) &&
+          look_ready(act_group_timer[bank%BankGroups]) && look_ready(act_rank_timer) &&
+          look_ready(faw_timer[FawDepth-1]);
+      pre_look[bank] = hold_look && pre_timer_look[bank];
+      trcd_look[bank] = hold_look && look_ready(col_timer[bank]);
+      rd_look[bank] = hold_look && look_ready(col_timer[bank]) &&
+          look_ready(rd_group_timer[bank%BankGroups]) && look_ready(rd_rank_timer);
+      wr_look[bank] = hold_look && look_ready(col_timer[bank]) &&
+          look_ready(wr_group_timer[bank%BankGroups]) && look_ready(wr_rank_timer);
     end
-    preab_look = &pre_look;
-    refab_look = 1'b1;
+    preab_look = hold_look && (&pre_timer_look);
+    refab_look = hold_look;
     for (int bank = 0; bank < NumBanks; bank++) begin
       refab_look &= look_ready(act_timer[bank]);
     end
     for (int index = 0; index < BankIndexes; index++) begin
-      refsb_look[index] = look_ready(act_rank_timer) && look_ready(faw_timer[FawDepth-1]);
+      refsb_look[index] = hold_look && look_ready(act_rank_timer) &&
+          look_ready(faw_timer[FawDepth-1]);
       for (int group = 0; group < BankGroups; group++) begin
         refsb_look[index] &= look_ready(act_timer[index*BankGroups+group]) &&
             look_ready(act_group_timer[group]);
@@ -153,6 +236,7 @@ module eph_timing_engine
   logic [BankGroupBits-1:0] col_group;
   logic [BankGroupBits-1:0] row_group;
   logic [BankIndexBits-1:0] row_index;
+  slots_t hold_legal;
   slots_t col_legal;
   slots_t row_legal;
   slots_t act_common;
@@ -163,8 +247,10 @@ module eph_timing_engine
   assign row_group = row_bank[BankGroupBits-1:0];
   assign row_index = row_bank[BankBits-1:BankGroupBits];
 
+  assign hold_legal = legal_slots(hold_timer);
+
   always_comb begin
-    col_legal = legal_slots(col_timer[col_bank]);
+    col_legal = legal_slots(col_timer[col_bank]) & hold_legal;
     if (col_write) begin
       col_legal &= legal_slots(wr_group_timer[col_group]) & legal_slots(wr_rank_timer);
     end else begin
@@ -196,8 +282,12 @@ module eph_timing_engine
         row_legal = '1;
         for (int bank = 0; bank < NumBanks; bank++) row_legal &= legal_slots(act_timer[bank]);
       end
+      CmdPde, CmdSre: row_legal = legal_slots(entry_timer);
+      CmdPdx: row_legal = legal_slots(pd_exit_timer);
+      CmdSrx: row_legal = legal_slots(sr_exit_timer);
       default: row_legal = '0;
     endcase
+    row_legal &= hold_legal;
   end
 
   // a row command may not share its bank with the same cycle's column command
@@ -206,7 +296,7 @@ module eph_timing_engine
     unique case (row_cmd)
       CmdAct, CmdPre: row_meets_col = col_valid && (col_bank == row_bank);
       CmdRefsb: row_meets_col = col_valid && (col_bank[BankBits-1:BankGroupBits] == row_index);
-      CmdPreab, CmdRefab: row_meets_col = col_valid;
+      CmdPreab, CmdRefab, CmdPde, CmdPdx, CmdSre, CmdSrx: row_meets_col = col_valid;
       default: row_meets_col = 1'b1;
     endcase
   end
@@ -236,6 +326,13 @@ module eph_timing_engine
   logic preab_fire;
   logic refsb_fire;
   logic refab_fire;
+  logic pde_fire;
+  logic pdx_fire;
+  logic sre_fire;
+  logic srx_fire;
+  logic entry_load;
+  timer_t entry_spacing;
+  timer_t hold_spacing;
 
   assign rd_fire = col_ok && !col_write;
   assign wr_fire = col_ok && col_write;
@@ -244,6 +341,40 @@ module eph_timing_engine
   assign preab_fire = row_ok && row_cmd == CmdPreab;
   assign refsb_fire = row_ok && row_cmd == CmdRefsb;
   assign refab_fire = row_ok && row_cmd == CmdRefab;
+  assign pde_fire = row_ok && row_cmd == CmdPde;
+  assign pdx_fire = row_ok && row_cmd == CmdPdx;
+  assign sre_fire = row_ok && row_cmd == CmdSre;
+  assign srx_fire = row_ok && row_cmd == CmdSrx;
+  assign entry_load = pre_fire || preab_fire || refsb_fire || refab_fire;
+
+  always_comb begin
+    unique case (row_cmd)
+      CmdRefab: entry_spacing = timer_t'(timing.trfc);
+      CmdRefsb: entry_spacing = timer_t'(timing.trfcsb);
+      default:  entry_spacing = timer_t'(timing.trp);
+    endcase
+    unique case (row_cmd)
+      CmdPdx:  hold_spacing = timer_t'(timing.txp);
+      CmdSrx:  hold_spacing = timer_t'(timing.txs);
+      default: hold_spacing = timer_t'(timing.tcpded);
+    endcase
+  end
+
+  // The power state timers are left out of the flush. The init table plays no power command,
+  // and loading tXS would hold the first command after init for longer than tRFC.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pd_exit_timer <= '0;
+      sr_exit_timer <= '0;
+      hold_timer <= '0;
+    end else begin
+      pd_exit_timer <= update(pd_exit_timer, pde_fire, row_slot, timer_t'(timing.tpd));
+      sr_exit_timer <= update(sr_exit_timer, sre_fire, row_slot, timer_t'(timing.tcsr));
+      hold_timer <= update(
+          hold_timer, pde_fire || pdx_fire || sre_fire || srx_fire, row_slot, hold_spacing
+      );
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,9 +388,27 @@ module eph_timing_engine
       rd_rank_timer <= '0;
       wr_rank_timer <= '0;
       faw_timer <= '0;
+      entry_timer <= '0;
       block_first <= 1'b0;
+    end else if (flush) begin
+      act_timer <= {NumBanks{flush_act}};
+      col_timer <= {NumBanks{flush_col}};
+      pre_timer <= {NumBanks{flush_pre}};
+      act_group_timer <= {BankGroups{flush_act_group}};
+      rd_group_timer <= {BankGroups{flush_rd_group}};
+      wr_group_timer <= {BankGroups{flush_wr_group}};
+      act_rank_timer <= flush_act_rank;
+      rd_rank_timer <= flush_rd_rank;
+      wr_rank_timer <= flush_wr_rank;
+      faw_timer <= {FawDepth{flush_faw}};
+      entry_timer <= flush_entry;
+      block_first <= 1'b1;
     end else begin
       block_first <= block_next;
+
+      entry_timer <= update_both(
+          entry_timer, entry_load, row_slot, entry_spacing, wr_fire, col_slot, wr_to_pre
+      );
 
       for (int bank = 0; bank < NumBanks; bank++) begin
         logic own_row;
@@ -350,25 +499,41 @@ module eph_timing_engine
 `ifndef SYNTHESIS
   // disable iff reads the reset as a plain signal, which lint takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  // reference clock stamps of the last command per bank, for the checks below
+  // reference clock stamps of the last commands, for the checks below
   localparam int StampWidth = 32;
   typedef logic [StampWidth-1:0] stamp_t;
 
   stamp_t cycle_count;
   stamp_t col_time;
   stamp_t row_time;
+  stamp_t flush_time;
   stamp_t [NumBanks-1:0] last_act;
   stamp_t [NumBanks-1:0] last_pre;
   stamp_t [NumBanks-1:0] last_rd;
   stamp_t [NumBanks-1:0] last_wr;
+  stamp_t [BankIndexes-1:0] last_refsb;
+  stamp_t last_refab;
+  stamp_t last_pde;
+  stamp_t last_pdx;
+  stamp_t last_sre;
+  stamp_t last_srx;
   logic [NumBanks-1:0] seen_act;
   logic [NumBanks-1:0] seen_pre;
   logic [NumBanks-1:0] seen_rd;
   logic [NumBanks-1:0] seen_wr;
+  logic [BankIndexes-1:0] seen_refsb;
+  logic seen_refab;
+  logic seen_pde;
+  logic seen_pdx;
+  logic seen_sre;
+  logic seen_srx;
+  logic power_down;
+  logic self_refresh;
   logic [NumBanks-1:0] row_covers;
 
   assign col_time = (cycle_count + 1) * DfiPhases + stamp_t'(col_slot);
   assign row_time = (cycle_count + 1) * DfiPhases + stamp_t'(row_slot);
+  assign flush_time = (cycle_count + 1) * DfiPhases + stamp_t'(DfiPhases - 1);
 
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -376,6 +541,7 @@ module eph_timing_engine
     end
   end
 
+  // a flush stamps every bank command and refresh, as the engine's timers take it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_count <= '0;
@@ -383,10 +549,28 @@ module eph_timing_engine
       last_pre <= '0;
       last_rd <= '0;
       last_wr <= '0;
+      last_refsb <= '0;
+      last_refab <= '0;
       seen_act <= '0;
       seen_pre <= '0;
       seen_rd <= '0;
       seen_wr <= '0;
+      seen_refsb <= '0;
+      seen_refab <= 1'b0;
+    end else if (flush) begin
+      cycle_count <= cycle_count + 1;
+      last_act <= {NumBanks{flush_time}};
+      last_pre <= {NumBanks{flush_time}};
+      last_rd <= {NumBanks{flush_time}};
+      last_wr <= {NumBanks{flush_time}};
+      last_refsb <= {BankIndexes{flush_time}};
+      last_refab <= flush_time;
+      seen_act <= '1;
+      seen_pre <= '1;
+      seen_rd <= '1;
+      seen_wr <= '1;
+      seen_refsb <= '1;
+      seen_refab <= 1'b1;
     end else begin
       cycle_count <= cycle_count + 1;
       for (int bank = 0; bank < NumBanks; bank++) begin
@@ -407,6 +591,50 @@ module eph_timing_engine
           seen_wr[bank] <= 1'b1;
         end
       end
+      if (refsb_fire) begin
+        last_refsb[row_index] <= row_time;
+        seen_refsb[row_index] <= 1'b1;
+      end
+      if (refab_fire) begin
+        last_refab <= row_time;
+        seen_refab <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pde <= '0;
+      last_pdx <= '0;
+      last_sre <= '0;
+      last_srx <= '0;
+      seen_pde <= 1'b0;
+      seen_pdx <= 1'b0;
+      seen_sre <= 1'b0;
+      seen_srx <= 1'b0;
+      power_down <= 1'b0;
+      self_refresh <= 1'b0;
+    end else begin
+      if (pde_fire) begin
+        last_pde <= row_time;
+        seen_pde <= 1'b1;
+        power_down <= 1'b1;
+      end
+      if (pdx_fire) begin
+        last_pdx <= row_time;
+        seen_pdx <= 1'b1;
+        power_down <= 1'b0;
+      end
+      if (sre_fire) begin
+        last_sre <= row_time;
+        seen_sre <= 1'b1;
+        self_refresh <= 1'b1;
+      end
+      if (srx_fire) begin
+        last_srx <= row_time;
+        seen_srx <= 1'b1;
+        self_refresh <= 1'b0;
+      end
     end
   end
 
@@ -421,6 +649,15 @@ module eph_timing_engine
   eph_timing_trc :
   assert property (@(posedge clk) disable iff (!rst_n)
       act_fire && seen_act[row_bank] |-> row_time - last_act[row_bank] >= stamp_t'(timing.trc));
+
+  eph_timing_trfc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      act_fire && seen_refab |-> row_time - last_refab >= stamp_t'(timing.trfc));
+
+  eph_timing_trfcsb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      act_fire && seen_refsb[row_index] |->
+      row_time - last_refsb[row_index] >= stamp_t'(timing.trfcsb));
 
   logic [NumBanks-1:0] pre_allowed;
 
@@ -449,6 +686,70 @@ module eph_timing_engine
 
   eph_timing_preab :
   assert property (@(posedge clk) disable iff (!rst_n) preab_fire |-> &pre_allowed);
+
+  // power entry: tRP, tRFC, tRFCsb and write recovery passed on every bank
+  logic entry_allowed;
+
+  always_comb begin
+    entry_allowed = !seen_refab || row_time - last_refab >= stamp_t'(timing.trfc);
+    for (int index = 0; index < BankIndexes; index++) begin
+      entry_allowed &= !seen_refsb[index] ||
+          row_time - last_refsb[index] >= stamp_t'(timing.trfcsb);
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      entry_allowed &= (!seen_pre[bank] || row_time - last_pre[bank] >= stamp_t'(timing.trp)) &&
+          (!seen_wr[bank] || row_time - last_wr[bank] >=
+           stamp_t'(timing.tcwl) + BurstPhases + stamp_t'(timing.twr));
+    end
+  end
+
+  function automatic stamp_t longest(input stamp_t first, input stamp_t second);
+    return (first > second) ? first : second;
+  endfunction
+
+  // every command keeps tCPDED after PDE and SRE, tXP after PDX and tXS after SRX
+  function automatic logic power_settled(input stamp_t time_placed);
+    return (!seen_pde || time_placed - last_pde >= stamp_t'(timing.tcpded)) &&
+        (!seen_sre || time_placed - last_sre >= stamp_t'(timing.tcpded)) &&
+        (!seen_pdx || time_placed - last_pdx >= stamp_t'(timing.txp)) &&
+        (!seen_srx || time_placed - last_srx >= stamp_t'(timing.txs));
+  endfunction
+
+  eph_timing_power_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) pde_fire || sre_fire |-> entry_allowed);
+
+  eph_timing_power_down_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pdx_fire && seen_pde |->
+      row_time - last_pde >= longest(stamp_t'(timing.tpd), stamp_t'(timing.tcpded)));
+
+  eph_timing_self_refresh_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srx_fire && seen_sre |->
+      row_time - last_sre >= longest(stamp_t'(timing.tcsr), stamp_t'(timing.tcpded)));
+
+  eph_timing_col_power_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) col_ok |-> power_settled(col_time));
+
+  eph_timing_row_power_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) row_ok |-> power_settled(row_time));
+
+  // the engine does not hold other commands in a power state; the scheduler must not offer them
+  eph_timing_only_exit_in_power_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      power_down |-> !col_ok && (!row_ok || row_cmd == CmdPdx));
+
+  eph_timing_only_exit_in_self_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      self_refresh |-> !col_ok && (!row_ok || row_cmd == CmdSrx));
+
+  eph_timing_exit_from_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!pdx_fire || power_down) && (!srx_fire || self_refresh));
+
+  eph_timing_power_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pde_fire || pdx_fire || sre_fire || srx_fire) |-> !col_ok);
 
   eph_timing_no_slot_overlap :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -37,3 +37,18 @@ test-unit-scheduler: unit-scheduler
 	  || { tail -20 $(BUILD)/unit/scheduler/run.log; echo "tb_eph_scheduler: FAIL"; exit 1; }
 
 test-unit: test-unit-scheduler
+
+.PHONY: unit-timing test-unit-timing
+
+unit-timing:
+	mkdir -p $(BUILD)/unit/timing
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_timing -f dv/unit/timing/tb.f \
+	  -Mdir $(BUILD)/unit/timing/obj -o ../tb_eph_timing > $(BUILD)/unit/timing/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/timing/build.log; exit 1; }
+
+test-unit-timing: unit-timing
+	@$(BUILD)/unit/timing/tb_eph_timing > $(BUILD)/unit/timing/run.log 2>&1 \
+	  && grep -q "^PASS" $(BUILD)/unit/timing/run.log && echo "tb_eph_timing: pass" \
+	  || { tail -20 $(BUILD)/unit/timing/run.log; echo "tb_eph_timing: FAIL"; exit 1; }
+
+test-unit: test-unit-timing

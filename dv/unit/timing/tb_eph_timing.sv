@@ -1,0 +1,336 @@
+module tb_eph_timing;
+  import eph_pkg::*;
+
+  localparam int Engines = 2;
+  localparam int IdleCycles = 300;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  eph_timing_t timing;
+  logic flush = 1'b0;
+  logic col_valid = 1'b0;
+  logic col_write = 1'b0;
+  logic [BankBits-1:0] col_bank = '0;
+  logic row_valid = 1'b0;
+  eph_cmd_e row_cmd = CmdNop;
+  logic [BankBits-1:0] row_bank = '0;
+
+  logic [Engines-1:0] pde_look;
+  logic [Engines-1:0] sre_look;
+  logic [Engines-1:0] pdx_look;
+  logic [Engines-1:0] srx_look;
+  logic [Engines-1:0][NumBanks-1:0] act_look;
+  logic [Engines-1:0][NumBanks-1:0] pre_look;
+  logic [Engines-1:0][NumBanks-1:0] rd_look;
+  logic [Engines-1:0][NumBanks-1:0] wr_look;
+  logic [Engines-1:0][NumBanks-1:0] trcd_look;
+  logic [Engines-1:0][BanksPerGroup-1:0] refsb_look;
+  logic [Engines-1:0] refab_look;
+  logic [Engines-1:0] preab_look;
+  logic [Engines-1:0] col_ok;
+  logic [Engines-1:0][1:0] col_slot;
+  logic [Engines-1:0] row_ok;
+  logic [Engines-1:0][1:0] row_slot;
+
+  // the scheduler's look-ahead today and after its four-stage rework
+  localparam int LookOf[Engines] = '{3, 4};
+
+  for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
+    eph_timing_engine #(
+        .LookCycles(LookOf[engine])
+    ) dut (
+        .clk(clk),
+        .rst_n(rst_n),
+        .timing(timing),
+        .flush(flush),
+        .pde_look(pde_look[engine]),
+        .sre_look(sre_look[engine]),
+        .pdx_look(pdx_look[engine]),
+        .srx_look(srx_look[engine]),
+        .act_look(act_look[engine]),
+        .pre_look(pre_look[engine]),
+        .rd_look(rd_look[engine]),
+        .wr_look(wr_look[engine]),
+        .trcd_look(trcd_look[engine]),
+        .refsb_look(refsb_look[engine]),
+        .refab_look(refab_look[engine]),
+        .preab_look(preab_look[engine]),
+        .col_valid(col_valid),
+        .col_write(col_write),
+        .col_bank(col_bank),
+        .row_valid(row_valid),
+        .row_cmd(row_cmd),
+        .row_bank(row_bank),
+        .col_ok(col_ok[engine]),
+        .col_slot(col_slot[engine]),
+        .row_ok(row_ok[engine]),
+        .row_slot(row_slot[engine])
+    );
+  end
+
+  longint cycle;
+  int checks;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  function automatic longint longest(input longint values[]);
+    longint result = 0;
+    foreach (values[i]) if (values[i] > result) result = values[i];
+    return result;
+  endfunction
+
+  function automatic logic look_of(input int engine, input eph_cmd_e cmd, input int bank);
+    unique case (cmd)
+      CmdAct: return act_look[engine][bank];
+      CmdPre: return pre_look[engine][bank];
+      CmdPreab: return preab_look[engine];
+      CmdRefab: return refab_look[engine];
+      CmdRefsb: return refsb_look[engine][bank/BankGroups];
+      CmdRd: return rd_look[engine][bank];
+      CmdWr: return wr_look[engine][bank];
+      CmdPde: return pde_look[engine];
+      CmdSre: return sre_look[engine];
+      CmdPdx: return pdx_look[engine];
+      CmdSrx: return srx_look[engine];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Offers one command from the next cycle on until it is placed, and returns its DRAM clock.
+  // An expected clock of zero only places the command; otherwise the placement and the
+  // first look of each engine are checked against it.
+  task automatic place(input eph_cmd_e cmd, input int bank, input longint expected,
+                       input string what, output longint clock);
+    longint first_look[Engines];
+    longint start;
+    logic column;
+    column = cmd inside {CmdRd, CmdWr};
+    first_look = '{-1, -1};
+    @(negedge clk);
+    start = cycle;
+    if (column) begin
+      col_valid = 1'b1;
+      col_write = cmd == CmdWr;
+      col_bank  = BankBits'(bank);
+    end else begin
+      row_valid = 1'b1;
+      row_cmd   = cmd;
+      row_bank  = BankBits'(bank);
+    end
+    forever begin
+      logic placed;
+      logic [1:0] slot;
+      #1;
+      for (int engine = 0; engine < Engines; engine++) begin
+        if (first_look[engine] < 0 && look_of(engine, cmd, bank)) first_look[engine] = cycle;
+        if ((rd_look[engine] & ~trcd_look[engine]) != '0) $fatal(1, "%s: RD ready before tRCD", what);
+      end
+      placed = column ? col_ok[0] : row_ok[0];
+      slot = column ? col_slot[0] : row_slot[0];
+      if (col_ok[1] != col_ok[0] || row_ok[1] != row_ok[0] ||
+          (col_ok[0] && col_slot[1] != col_slot[0]) || (row_ok[0] && row_slot[1] != row_slot[0]))
+        $fatal(1, "%s: the engines place differently", what);
+      if (placed) begin
+        clock = (cycle + 1) * longint'(DfiPhases) + longint'(slot);
+        break;
+      end
+      if (cycle - start > 2000) $fatal(1, "%s: not placed", what);
+      @(negedge clk);
+    end
+    @(negedge clk);
+    col_valid = 1'b0;
+    row_valid = 1'b0;
+    row_cmd   = CmdNop;
+    if (expected != 0) begin
+      if (clock != expected) begin
+        $fatal(1, "%s: placed at clock %0d, expected %0d", what, clock, expected);
+      end
+      for (int engine = 0; engine < Engines; engine++) begin
+        longint want = expected / longint'(DfiPhases) - longint'(LookOf[engine]);
+        if (want < start) want = start;
+        if (first_look[engine] != want) begin
+          $fatal(1, "%s: look %0d first high in cycle %0d, expected %0d", what, LookOf[engine],
+                 first_look[engine], want);
+        end
+      end
+      checks++;
+    end
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // returns the clock of slot 3 of the next cycle, which the flush stands for
+  task automatic pulse_flush(output longint clock);
+    @(negedge clk);
+    flush = 1'b1;
+    clock = (cycle + 1) * longint'(DfiPhases) + longint'(DfiPhases) - 1;
+    @(negedge clk);
+    flush = 1'b0;
+  endtask
+
+  // spacings of the set under test, in DRAM clocks
+  longint tcl, tcwl, trcd, trp, tras, trc, trrd_s, trrd_l, tccd_s, tccd_l, tccd_l_wr, tfaw;
+  longint twr, twtr_s, twtr_l, trtp, trfc, trfcsb, trefsbrd, txp, txs, tpd, tcsr, tcpded;
+  longint write_to_pre;
+  longint pd_exit_gap;
+  longint sr_exit_gap;
+
+  task automatic take_set(input eph_timing_t t);
+    timing = t;
+    tcl = longint'(t.tcl);
+    tcwl = longint'(t.tcwl);
+    trcd = longint'(t.trcd);
+    trp = longint'(t.trp);
+    tras = longint'(t.tras);
+    trc = longint'(t.trc);
+    trrd_s = longint'(t.trrd_s);
+    trrd_l = longint'(t.trrd_l);
+    tccd_s = longint'(t.tccd_s);
+    tccd_l = longint'(t.tccd_l);
+    tccd_l_wr = longint'(t.tccd_l_wr);
+    tfaw = longint'(t.tfaw);
+    twr = longint'(t.twr);
+    twtr_s = longint'(t.twtr_s);
+    twtr_l = longint'(t.twtr_l);
+    trtp = longint'(t.trtp);
+    trfc = longint'(t.trfc);
+    trfcsb = longint'(t.trfcsb);
+    trefsbrd = longint'(t.trefsbrd);
+    txp = longint'(t.txp);
+    txs = longint'(t.txs);
+    tpd = longint'(t.tpd);
+    tcsr = longint'(t.tcsr);
+    tcpded = longint'(t.tcpded);
+    write_to_pre = tcwl + longint'(BurstPhases) + twr;
+    pd_exit_gap = longest('{tpd, tcpded});
+    sr_exit_gap = longest('{tcsr, tcpded});
+  endtask
+
+  // one power-down or self-refresh, entered at the expected clock; returns the exit clock
+  task automatic stay(input eph_cmd_e entry_cmd, input longint entry_expected, input string what,
+                      output longint exit_clock);
+    longint entry;
+    if (entry_cmd == CmdPde) begin
+      place(CmdPde, 0, entry_expected, {what, ": PDE"}, entry);
+      place(CmdPdx, 0, entry + pd_exit_gap, {what, ": PDX"}, exit_clock);
+    end else begin
+      place(CmdSre, 0, entry_expected, {what, ": SRE"}, entry);
+      place(CmdSrx, 0, entry + sr_exit_gap, {what, ": SRX"}, exit_clock);
+    end
+  endtask
+
+  // lead command, power state entered at the lead's spacing, then one command after the exit
+  task automatic round_trip(input eph_cmd_e lead, input int lead_bank, input longint lead_spacing,
+                            input eph_cmd_e entry_cmd, input eph_cmd_e next, input int next_bank,
+                            input string what);
+    longint clock;
+    place(lead, lead_bank, 0, "", clock);
+    stay(entry_cmd, clock + lead_spacing, what, clock);
+    place(next, next_bank, clock + (entry_cmd == CmdPde ? txp : txs), {what, " after the exit"},
+          clock);
+    idle(IdleCycles);
+  endtask
+
+  // a flush, then one command at its longest spacing from slot 3 of the next cycle
+  task automatic after_flush(input eph_cmd_e cmd, input int bank, input longint spacing,
+                             input string what, output longint clock);
+    longint virtual_clock;
+    idle(IdleCycles);
+    pulse_flush(virtual_clock);
+    place(cmd, bank, virtual_clock + spacing, what, clock);
+  endtask
+
+  task automatic run_set(input eph_timing_t t, input string name);
+    longint clock;
+    longint burst = longint'(BurstPhases);
+
+    take_set(t);
+    after_flush(CmdAct, 5, longest('{trc, trp, trfc, trfcsb, trrd_l, trrd_s, trefsbrd, tfaw}),
+                {name, ", ACT after flush"}, clock);
+    after_flush(CmdRd, 7, longest('{trcd, tccd_s, tccd_l, tcwl + burst + twtr_l,
+                                    tcwl + burst + twtr_s}), {name, ", RD after flush"}, clock);
+    after_flush(CmdWr, 7, longest('{trcd, tccd_s, tccd_l, tccd_l_wr, tcl + 10 - tcwl}),
+                {name, ", WR after flush"}, clock);
+    after_flush(CmdPre, 3, longest('{tras, trtp, write_to_pre}), {name, ", PRE after flush"},
+                clock);
+    after_flush(CmdRefab, 0, longest('{trc, trp, trfc, trfcsb}), {name, ", REFab after flush"},
+                clock);
+    idle(IdleCycles);
+    pulse_flush(clock);
+    stay(CmdPde, clock + longest('{trp, trfc, trfcsb, write_to_pre}), {name, ", after flush"},
+         clock);
+    idle(IdleCycles);
+
+    // power entry after each of its constraints alone, then the first command after the exit
+    round_trip(CmdPreab, 0, trp, CmdPde, CmdAct, 4, {name, ", PREab, ACT"});
+    round_trip(CmdRefab, 0, trfc, CmdSre, CmdRefab, 0, {name, ", REFab, REFab"});
+    round_trip(CmdRefsb, 2 * BankGroups, trfcsb, CmdPde, CmdRd, 6, {name, ", REFsb, RD"});
+    round_trip(CmdWr, 9, write_to_pre, CmdSre, CmdWr, 1, {name, ", WR, WR"});
+
+    // re-entry, and the all-bank commands after an exit
+    place(CmdPreab, 0, 0, "", clock);
+    stay(CmdPde, clock + trp, {name, ", after PREab"}, clock);
+    stay(CmdPde, clock + txp, {name, ", after PDX"}, clock);
+    place(CmdPreab, 0, clock + txp, {name, ", PREab after PDX"}, clock);
+    idle(IdleCycles);
+    stay(CmdSre, 0, {name, ", from idle"}, clock);
+    stay(CmdSre, clock + txs, {name, ", after SRX"}, clock);
+    place(CmdRefsb, BankGroups, clock + txs, {name, ", REFsb after SRX"}, clock);
+    idle(IdleCycles);
+
+    // a power command never shares a cycle with a column command
+    @(negedge clk);
+    col_valid = 1'b1;
+    col_write = 1'b0;
+    col_bank  = 5'd12;
+    row_valid = 1'b1;
+    row_cmd   = CmdPde;
+    #1;
+    if (!col_ok[0] || row_ok[0]) $fatal(1, "%s: PDE placed beside a RD", name);
+    @(negedge clk);
+    col_valid = 1'b0;
+    row_valid = 1'b0;
+    row_cmd   = CmdNop;
+    idle(IdleCycles);
+  endtask
+
+  initial begin
+    eph_timing_t slow_exit;
+    rst_n = 1'b0;
+    checks = 0;
+    timing = EphTimingDdr5_4800;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    run_set(EphTimingDdr5_4800, "reset set");
+
+    // tCPDED above tPD and tCSR, and other slot residues
+    slow_exit = EphTimingDdr5_4800;
+    slow_exit.trp = 8'd41;
+    slow_exit.trc = 8'd118;
+    slow_exit.twr = 8'd73;
+    slow_exit.trfc = 10'd385;
+    slow_exit.trfcsb = 10'd313;
+    slow_exit.tpd = 8'd21;
+    slow_exit.tcsr = 8'd37;
+    slow_exit.tcpded = 8'd45;
+    slow_exit.txp = 8'd19;
+    slow_exit.txs = 10'd411;
+    run_set(slow_exit, "slow exit set");
+
+    $display("PASS: %0d placements checked", checks);
+    $finish;
+  end
+
+endmodule
