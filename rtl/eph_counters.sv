@@ -13,6 +13,8 @@ module eph_counters
     input eph_sched_evt_t sched_evt,
     input logic latency_valid,
     input logic [15:0] latency_cycles,
+    input logic pd_entry_event,
+    input logic sr_entry_event,
 
     // counts
     output logic [CFG.num_streams-1:0][31:0] loss_stream,
@@ -24,7 +26,9 @@ module eph_counters
     output logic [31:0] row_conflicts,
     output logic [31:0] host_reads,
     output logic [63:0] latency_sum,
-    output logic [31:0] latency_max
+    output logic [31:0] latency_max,
+    output logic [31:0] pd_entries,
+    output logic [31:0] sr_entries
 );
 
   localparam int Streams = CFG.num_streams;
@@ -51,6 +55,8 @@ module eph_counters
   eph_sched_evt_t sched_q;
   logic latency_valid_q;
   logic [15:0] latency_q;
+  logic pd_entry_q;
+  logic sr_entry_q;
   logic [TallyWidth-1:0] loss_tally;
   logic [TallyWidth-1:0] order_tally;
   logic [31:0] latency_sum_lo;
@@ -66,6 +72,8 @@ module eph_counters
       sched_q <= '0;
       latency_valid_q <= 1'b0;
       latency_q <= '0;
+      pd_entry_q <= 1'b0;
+      sr_entry_q <= 1'b0;
       loss_tally <= '0;
       order_tally <= '0;
     end else if (clear) begin
@@ -74,6 +82,8 @@ module eph_counters
       sched_q <= '0;
       latency_valid_q <= 1'b0;
       latency_q <= '0;
+      pd_entry_q <= 1'b0;
+      sr_entry_q <= 1'b0;
       loss_tally <= '0;
       order_tally <= '0;
     end else begin
@@ -82,6 +92,8 @@ module eph_counters
       sched_q <= sched_evt;
       latency_valid_q <= latency_valid;
       latency_q <= latency_cycles;
+      pd_entry_q <= pd_entry_event;
+      sr_entry_q <= sr_entry_event;
       loss_tally <= tally(loss_event);
       order_tally <= tally(order_error_event);
     end
@@ -117,17 +129,23 @@ module eph_counters
       row_conflicts <= '0;
       host_reads <= '0;
       latency_max <= '0;
+      pd_entries <= '0;
+      sr_entries <= '0;
     end else if (clear) begin
       row_hits <= '0;
       row_misses <= '0;
       row_conflicts <= '0;
       host_reads <= '0;
       latency_max <= '0;
+      pd_entries <= '0;
+      sr_entries <= '0;
     end else begin
       row_hits <= saturating_add(row_hits, 16'(sched_q.row_hit));
       row_misses <= saturating_add(row_misses, 16'(sched_q.row_miss));
       row_conflicts <= saturating_add(row_conflicts, 16'(sched_q.row_conflict));
       host_reads <= saturating_add(host_reads, 16'(latency_valid_q));
+      pd_entries <= saturating_add(pd_entries, 16'(pd_entry_q));
+      sr_entries <= saturating_add(sr_entries, 16'(sr_entry_q));
       if (latency_valid_q && (32'(latency_q) > latency_max)) begin
         latency_max <= 32'(latency_q);
       end

@@ -283,6 +283,10 @@ module eph_dmc
       .trigger_event(trigger_event),
       .capture_done_event(capture_done_event),
       .update_timeout_event(update_timeout_event),
+      .power_state(power_state),
+      .pd_entry_event(pd_entry_event),
+      .sr_entry_event(sr_entry_event),
+      .update_busy(update_busy),
       .irq(irq)
   );
 

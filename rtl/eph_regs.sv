@@ -59,6 +59,12 @@ module eph_regs
     input logic capture_done_event,
     input logic update_timeout_event,
 
+    // power states, and PHY or controller update in progress
+    input logic [1:0] power_state,
+    input logic pd_entry_event,
+    input logic sr_entry_event,
+    input logic update_busy,
+
     output logic irq
 );
 
@@ -93,6 +99,8 @@ module eph_regs
   localparam logic [11:0] RegLatSumHi = 12'h174;
   localparam logic [11:0] RegLatMax = 12'h178;
   localparam logic [11:0] RegRefMaxPostpone = 12'h17c;
+  localparam logic [11:0] RegPdEntries = 12'h180;
+  localparam logic [11:0] RegSrEntries = 12'h184;
 
   localparam logic [31:0] IdValue = 32'h4550_4831;
 
@@ -178,6 +186,8 @@ module eph_regs
   logic [31:0] host_reads;
   logic [63:0] latency_sum;
   logic [31:0] latency_max;
+  logic [31:0] pd_entries;
+  logic [31:0] sr_entries;
 
   // APB phases
   assign access = psel && penable;
@@ -224,6 +234,7 @@ module eph_regs
           read_value[8]   = !arm_ok;
           read_value[9]   = phy_ready;
           read_value[10]  = trigger_seen;
+          read_value[12:11] = power_state;
         end
         RegIrqStatus: begin
           addr_read_only = 1'b0;
@@ -254,6 +265,8 @@ module eph_regs
         RegLatSumHi: read_value = lat_sum_hi;
         RegLatMax: read_value = latency_max;
         RegRefMaxPostpone: read_value = 32'(ref_max_postpone);
+        RegPdEntries: read_value = pd_entries;
+        RegSrEntries: read_value = sr_entries;
         default: addr_mapped = 1'b0;
       endcase
     end
@@ -285,12 +298,10 @@ module eph_regs
         cmd_refusal = error_e'(load_error);
       end
     end else if (pwdata[CmdRunInit]) begin
-      if (!idle_or_done) begin
+      if (!idle_or_done || init_busy || update_busy) begin
         cmd_refusal = ErrLocked;
       end else if (!timing_loaded) begin
         cmd_refusal = ErrNoTiming;
-      end else if (init_busy) begin
-        cmd_refusal = ErrLocked;
       end else if (!phy_ready) begin
         cmd_refusal = ErrNoInit;
       end
@@ -453,6 +464,8 @@ module eph_regs
       .sched_evt(sched_evt),
       .latency_valid(latency_valid),
       .latency_cycles(latency_cycles),
+      .pd_entry_event(pd_entry_event),
+      .sr_entry_event(sr_entry_event),
       .loss_stream(loss_stream),
       .loss_total(loss_total),
       .order_errors(order_errors),
@@ -462,7 +475,9 @@ module eph_regs
       .row_conflicts(row_conflicts),
       .host_reads(host_reads),
       .latency_sum(latency_sum),
-      .latency_max(latency_max)
+      .latency_max(latency_max),
+      .pd_entries(pd_entries),
+      .sr_entries(sr_entries)
   );
 
 `ifndef SYNTHESIS
@@ -487,6 +502,9 @@ module eph_regs
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_write && (cmd_refusal != ErrNone) |=> !(cmd_run_init || cmd_arm || cmd_disarm ||
       cmd_force_trigger));
+  eph_regs_no_init_in_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_busy && cmd_write && (pwdata == 32'(1 << CmdRunInit)) |-> cmd_refusal == ErrLocked);
   eph_regs_locked_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       settings_locked |-> !staging_write && !table_write_en && !load_accept);

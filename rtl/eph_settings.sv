@@ -49,6 +49,8 @@ module eph_settings
   localparam logic [11:0] RegIdle = 12'h094;
   localparam logic [11:0] RegUpdate = 12'h098;
   localparam logic [11:0] RegInitLen = 12'h09c;
+  localparam logic [11:0] RegTPower = 12'h0a0;
+  localparam logic [11:0] RegCaptureAge = 12'h0a4;
 
   // refusal codes of the register header
   localparam logic [3:0] ErrNone = 4'd0;
@@ -96,6 +98,7 @@ module eph_settings
         (t.trrd_l < t.trrd_s) || (t.twtr_l < t.twtr_s) || (cl_10 <= {1'b0, t.tcwl}) ||
         (t.tcl == '0) || (t.tcwl == '0) || (t.trcd == '0) || (t.trp == '0) ||
         (t.tccd_s == '0) || (t.trefi == '0) || (t.trefi <= {6'd0, t.trfc}) ||
+        (t.txp == '0) || (t.txs == '0) || (t.tpd == '0) || (t.tcsr == '0) ||
         (t.tcwl < MinCwl) || (t.tcl < MinCl) || (t.tcwl > MaxLatency) || (t.tcl > MaxLatency);
     if (timing_bad) begin
       return ErrTiming;
@@ -107,7 +110,8 @@ module eph_settings
       return ErrBuffer;
     end
     if ((p.wm_low >= p.wm_high) || (p.wm_high > 7'd64) ||
-        (p.conflict_threshold >= p.age_cap) || (p.refresh_limit < 4'd2) ||
+        (p.conflict_threshold >= p.age_cap) || (p.capture_age_cap == '0) ||
+        (p.capture_age_cap > p.age_cap) || (p.refresh_limit < 4'd2) ||
         (p.refresh_limit > 4'd8)) begin
       return ErrPolicy;
     end
@@ -127,7 +131,7 @@ module eph_settings
   eph_buffer_cfg_t staged_buffer;
   eph_hash_t staged_hash;
 
-  assign hit = (addr >= RegTClCwl) && (addr <= RegInitLen) && (addr[1:0] == 2'b00);
+  assign hit = (addr >= RegTClCwl) && (addr <= RegCaptureAge) && (addr[1:0] == 2'b00);
 
   // read-back of the staging set
   always_comb begin
@@ -215,6 +219,12 @@ module eph_settings
       RegInitLen: begin
         read_data = 32'(init_length);
       end
+      RegTPower: begin
+        read_data = {8'd0, staged_timing.tcpded, staged_timing.tcsr, staged_timing.tpd};
+      end
+      RegCaptureAge: begin
+        read_data = 32'(staged_policy.capture_age_cap);
+      end
       default: ;
     endcase
   end
@@ -299,6 +309,12 @@ module eph_settings
           staged_policy.ctrlupd_interval <= write_data[31:16];
         end
         RegInitLen: init_length <= write_data[6:0];
+        RegTPower: begin
+          staged_timing.tpd <= write_data[7:0];
+          staged_timing.tcsr <= write_data[15:8];
+          staged_timing.tcpded <= write_data[23:16];
+        end
+        RegCaptureAge: staged_policy.capture_age_cap <= write_data[11:0];
         default: ;
       endcase
     end

@@ -34,6 +34,12 @@
 #define EPH_STATE_WRITES_BUSY   (1u << 8)
 #define EPH_STATE_PHY_READY     (1u << 9)
 #define EPH_STATE_TRIGGER_SEEN  (1u << 10)
+#define EPH_STATE_POWER_SHIFT   11u
+#define EPH_STATE_POWER_MASK    (0x3u << 11)
+#define EPH_POWER_ACTIVE        0u
+#define EPH_POWER_DOWN          1u
+#define EPH_POWER_SELF_REFRESH  2u
+#define EPH_POWER_CHANGING      3u /* entering or leaving power-down or self-refresh */
 
 /* EPH_IRQ_STATUS and EPH_IRQ_ENABLE; status bits are write-one-to-clear */
 #define EPH_IRQ_TRIGGER         (1u << 0)
@@ -45,7 +51,7 @@
 
 /* EPH_CMD_ERROR: reason of the last refused command, cleared by the next accepted one */
 #define EPH_ERR_NONE            0u
-#define EPH_ERR_LOCKED          1u /* armed, init running or writes in flight */
+#define EPH_ERR_LOCKED          1u /* armed, init running, writes in flight or an update */
 #define EPH_ERR_TIMING          2u /* LOAD_TIMING: inconsistent timing values */
 #define EPH_ERR_REFRESH_MODE    3u /* LOAD_TIMING: REFsb settings in normal refresh mode */
 #define EPH_ERR_BUFFER          4u /* LOAD_TIMING: buffer beyond the DRAM or empty */
@@ -81,6 +87,10 @@
 #define EPH_IDLE                0x094u /* power-down idle [15:0], self-refresh idle [31:16], cycles */
 #define EPH_UPDATE              0x098u /* phyupd_limit[11:0] ctrlupd_interval[31:16], cycles */
 #define EPH_INIT_LEN            0x09Cu /* init table entries to play [6:0] */
+#define EPH_T_POWER             0x0A0u /* tPD[7:0] tCSR[15:8] tCPDED[23:16] */
+#define EPH_T_POWER_RESET       0x000C2412u /* tPD 18, tCSR 36, tCPDED 12 */
+#define EPH_CAPTURE_AGE         0x0A4u /* capture_age_cap[11:0], cycles, at most age_cap */
+#define EPH_CAPTURE_AGE_RESET   192u
 
 /* status; reading a _LO word latches its _HI word until the next _LO read */
 #define EPH_TRIG_ADDR_LO        0x100u
@@ -103,6 +113,8 @@
 #define EPH_LAT_SUM_HI          0x174u
 #define EPH_LAT_MAX             0x178u
 #define EPH_REF_MAX_POSTPONE    0x17Cu
+#define EPH_PD_ENTRIES          0x180u /* PDE commands issued */
+#define EPH_SR_ENTRIES          0x184u /* SRE commands issued */
 
 /* init table window: 64 entries of four words */
 #define EPH_INIT_TABLE(n)       (0x400u + 16u * (n))
