@@ -1,7 +1,10 @@
 module eph_timing_formal
   import eph_pkg::*;
-(
+#(
+    parameter int unsigned LookCycles = 3
+) (
     input logic clk,
+    input logic flush,
     input logic col_valid,
     input logic col_write,
     input logic [BankBits-1:0] col_bank,
@@ -51,7 +54,19 @@ module eph_timing_formal
   localparam distance_t Trc = distance_t'(Small.trc);
   localparam distance_t Trtp = distance_t'(Small.trtp);
   localparam distance_t WriteToPre = distance_t'(Small.tcwl + BurstPhases + Small.twr);
-  localparam distance_t Horizon = distance_t'(4 * DfiPhases - 1 - DfiPhases);
+  localparam distance_t Trfc = distance_t'(Small.trfc);
+  localparam distance_t Trfcsb = distance_t'(Small.trfcsb);
+  localparam distance_t Txp = distance_t'(Small.txp);
+  localparam distance_t Txs = distance_t'(Small.txs);
+  localparam distance_t Tcpded = distance_t'(Small.tcpded);
+  localparam distance_t PowerDownExit = distance_t'((Small.tpd > Small.tcpded) ? Small.tpd :
+                                                    Small.tcpded);
+  localparam distance_t SelfRefreshExit = distance_t'((Small.tcsr > Small.tcpded) ? Small.tcsr :
+                                                      Small.tcpded);
+  // from the end of the current cycle to slot 3 of the last cycle the looks cover
+  localparam distance_t Horizon = distance_t'(LookCycles * DfiPhases - 1);
+  // a flush stands for commands in slot 3 of the next cycle
+  localparam distance_t Flushed = distance_t'(1);
 
   logic rst_n;
   logic in_reset = 1'b1;
@@ -69,15 +84,26 @@ module eph_timing_formal
   logic [BanksPerGroup-1:0] refsb_look;
   logic refab_look;
   logic preab_look;
+  logic pde_look;
+  logic sre_look;
+  logic pdx_look;
+  logic srx_look;
   logic col_ok;
   logic [1:0] col_slot;
   logic row_ok;
   logic [1:0] row_slot;
 
-  eph_timing_engine dut (
+  eph_timing_engine #(
+      .LookCycles(LookCycles)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .timing(Small),
+      .flush(flush),
+      .pde_look(pde_look),
+      .sre_look(sre_look),
+      .pdx_look(pdx_look),
+      .srx_look(srx_look),
       .act_look(act_look),
       .pre_look(pre_look),
       .rd_look(rd_look),
@@ -98,27 +124,44 @@ module eph_timing_formal
       .row_slot(row_slot)
   );
 
-  always_comb assume (row_cmd inside {CmdAct, CmdPre, CmdPreab, CmdRefsb, CmdRefab});
+  always_comb
+    assume (row_cmd inside {CmdAct, CmdPre, CmdPreab, CmdRefsb, CmdRefab, CmdPde, CmdPdx, CmdSre,
+                            CmdSrx});
 
   // reference distances of each bank's last commands
   distance_t [NumBanks-1:0] since_act;
   distance_t [NumBanks-1:0] since_pre;
   distance_t [NumBanks-1:0] since_rd;
   distance_t [NumBanks-1:0] since_wr;
+  distance_t [BanksPerGroup-1:0] since_refsb;
+  distance_t since_refab;
+  distance_t since_pde;
+  distance_t since_pdx;
+  distance_t since_sre;
+  distance_t since_srx;
   distance_t col_offset;
   distance_t row_offset;
+  logic [BankIndexBits-1:0] row_index;
   logic act_fire;
   logic pre_fire;
   logic preab_fire;
+  logic entry_fire;
 
   assign col_offset = distance_t'(col_slot);
   assign row_offset = distance_t'(row_slot);
   assign act_fire   = row_ok && row_cmd == CmdAct;
   assign pre_fire   = row_ok && row_cmd == CmdPre;
   assign preab_fire = row_ok && row_cmd == CmdPreab;
+  assign entry_fire = row_ok && (row_cmd == CmdPde || row_cmd == CmdSre);
+  assign row_index  = row_bank[BankBits-1:BankGroupBits];
 
   function automatic distance_t age(input distance_t distance);
     return (distance > Far - distance_t'(DfiPhases)) ? Far : distance + distance_t'(DfiPhases);
+  endfunction
+
+  function automatic distance_t restart(input logic fire, input distance_t offset,
+                                        input distance_t distance);
+    return fire ? distance_t'(DfiPhases) - offset : age(distance);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -128,6 +171,11 @@ module eph_timing_formal
         since_pre[bank] <= Far;
         since_rd[bank]  <= Far;
         since_wr[bank]  <= Far;
+      end else if (flush) begin
+        since_act[bank] <= Flushed;
+        since_pre[bank] <= Flushed;
+        since_rd[bank]  <= Flushed;
+        since_wr[bank]  <= Flushed;
       end else begin
         since_act[bank] <= (act_fire && row_bank == BankBits'(bank)) ?
             distance_t'(DfiPhases) - row_offset : age(
@@ -149,6 +197,35 @@ module eph_timing_formal
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_refsb <= {BanksPerGroup{Far}};
+      since_refab <= Far;
+      since_pde <= Far;
+      since_pdx <= Far;
+      since_sre <= Far;
+      since_srx <= Far;
+    end else begin
+      for (int index = 0; index < BanksPerGroup; index++) begin
+        since_refsb[index] <= flush ? Flushed :
+            restart(row_ok && row_cmd == CmdRefsb && row_index == BankIndexBits'(index),
+                    row_offset, since_refsb[index]);
+      end
+      since_refab <= flush ? Flushed :
+          restart(row_ok && row_cmd == CmdRefab, row_offset, since_refab);
+      since_pde <= restart(row_ok && row_cmd == CmdPde, row_offset, since_pde);
+      since_pdx <= restart(row_ok && row_cmd == CmdPdx, row_offset, since_pdx);
+      since_sre <= restart(row_ok && row_cmd == CmdSre, row_offset, since_sre);
+      since_srx <= restart(row_ok && row_cmd == CmdSrx, row_offset, since_srx);
+    end
+  end
+
+  // every command keeps tCPDED after PDE and SRE, tXP after PDX and tXS after SRX
+  function automatic logic power_settled(input distance_t offset);
+    return since_pde + offset >= Tcpded && since_sre + offset >= Tcpded &&
+        since_pdx + offset >= Txp && since_srx + offset >= Txs;
+  endfunction
+
   // placed commands
   tRCD_placed :
   assert property (@(posedge clk) !rst_n || !col_ok || since_act[col_bank] + col_offset >= Trcd);
@@ -163,6 +240,44 @@ module eph_timing_formal
   write_to_pre_placed :
   assert property (@(posedge clk)
       !rst_n || !pre_fire || since_wr[row_bank] + row_offset >= WriteToPre);
+  tRFC_placed :
+  assert property (@(posedge clk) !rst_n || !act_fire || since_refab + row_offset >= Trfc);
+  tRFCsb_placed :
+  assert property (@(posedge clk)
+      !rst_n || !act_fire || since_refsb[row_index] + row_offset >= Trfcsb);
+  power_down_exit_placed :
+  assert property (@(posedge clk)
+      !rst_n || !(row_ok && row_cmd == CmdPdx) || since_pde + row_offset >= PowerDownExit);
+  self_refresh_exit_placed :
+  assert property (@(posedge clk)
+      !rst_n || !(row_ok && row_cmd == CmdSrx) || since_sre + row_offset >= SelfRefreshExit);
+  col_power_settled :
+  assert property (@(posedge clk) !rst_n || !col_ok || power_settled(col_offset));
+  row_power_settled :
+  assert property (@(posedge clk) !rst_n || !row_ok || power_settled(row_offset));
+  entry_after_refab :
+  assert property (@(posedge clk) !rst_n || !entry_fire || since_refab + row_offset >= Trfc);
+  power_settled_report :
+  assert property (@(posedge clk)
+      !rst_n || !(|{act_look, pre_look, rd_look, wr_look, trcd_look, refsb_look, refab_look,
+                    preab_look, pde_look, sre_look, pdx_look, srx_look}) ||
+      power_settled(Horizon));
+  power_down_exit_report :
+  assert property (@(posedge clk) !rst_n || !pdx_look || since_pde + Horizon >= PowerDownExit);
+  self_refresh_exit_report :
+  assert property (@(posedge clk) !rst_n || !srx_look || since_sre + Horizon >= SelfRefreshExit);
+  entry_after_refab_report :
+  assert property (@(posedge clk)
+      !rst_n || !(pde_look || sre_look) || since_refab + Horizon >= Trfc);
+
+  for (genvar index = 0; index < BanksPerGroup; index++) begin : g_index
+    entry_after_refsb :
+    assert property (@(posedge clk)
+        !rst_n || !entry_fire || since_refsb[index] + row_offset >= Trfcsb);
+    entry_after_refsb_report :
+    assert property (@(posedge clk)
+        !rst_n || !(pde_look || sre_look) || since_refsb[index] + Horizon >= Trfcsb);
+  end
 
   // every bank under PREab, and readiness reported for the end of the look-ahead window
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
@@ -188,6 +303,18 @@ module eph_timing_formal
     write_to_pre_report :
     assert property (@(posedge clk)
         !rst_n || !pre_look[bank] || since_wr[bank] + Horizon >= WriteToPre);
+    entry_after_pre :
+    assert property (@(posedge clk)
+        !rst_n || !entry_fire || since_pre[bank] + row_offset >= Trp);
+    entry_after_write :
+    assert property (@(posedge clk)
+        !rst_n || !entry_fire || since_wr[bank] + row_offset >= WriteToPre);
+    entry_after_pre_report :
+    assert property (@(posedge clk)
+        !rst_n || !(pde_look || sre_look) || since_pre[bank] + Horizon >= Trp);
+    entry_after_write_report :
+    assert property (@(posedge clk)
+        !rst_n || !(pde_look || sre_look) || since_wr[bank] + Horizon >= WriteToPre);
   end
 
 endmodule
