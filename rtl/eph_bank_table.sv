@@ -62,6 +62,8 @@ module eph_bank_table
     end else begin
       if (col_place) first_col[col_bank] <= 1'b0;
       if (act_place) first_col[row_bank] <= 1'b1;
+      // an ACT played from the init table makes the next column command a miss too
+      if (evt_valid && evt.act && !evt.all) first_col[evt.bank] <= 1'b1;
       if (all_place) conflict_close <= '0;
       else if (pre_place) conflict_close[row_bank] <= pre_for_request;
     end

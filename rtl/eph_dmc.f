@@ -20,9 +20,13 @@ rtl/eph_write_queue.sv
 rtl/eph_read_queue.sv
 rtl/eph_slot_place.sv
 rtl/eph_timing_engine.sv
+rtl/eph_sched_pkg.sv
 rtl/eph_bank_table.sv
 rtl/eph_sched_ready.sv
+rtl/eph_sched_candidates.sv
 rtl/eph_sched_select.sv
+rtl/eph_sched_pick.sv
+rtl/eph_sched_issue.sv
 rtl/eph_sched_mode.sv
 rtl/eph_scheduler.sv
 rtl/eph_refresh.sv

@@ -1,5 +1,14 @@
+// read and write modes: the two-state machine of the architecture's "Modes and batches"
+//
+// The state names the queue whose ready hits take column commands. Every switch needs a ready
+// hit of the target and switch_ok, at least one column command of the current mode since the
+// last switch. From Write the exits are W1 urgent read hit, W2 write queue at wm_low with a read
+// batch ready, W3 no write pending and W4 no WR for ModeIdleCycles; from Read they are R1 urgent
+// write hit, R2 the batch counted at entry issued, R3 write queue at wm_high, R4 no read pending
+// and R5 no RD for ModeIdleCycles. The inputs are registered summaries of the ready stage.
 module eph_sched_mode
   import eph_pkg::*;
+  import eph_sched_pkg::*;
 #(
     parameter eph_cfg_t CFG = EphCfgDefault,
     localparam int WqCountWidth = $clog2(CFG.wq_depth) + 1,
@@ -7,102 +16,131 @@ module eph_sched_mode
 ) (
     input logic clk,
     input logic rst_n,
-    // only the batching fields of the policy are used here
+    // only the batching and watermark fields of the policy are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input eph_policy_t policy,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic [WqCountWidth-1:0] wq_count,
-    input logic write_any,
-    input logic write_aged_any,
-    input logic write_aged_miss,
-    input logic write_aged_hit,
+    input logic write_hit,
     input logic write_urgent_hit,
-    input logic write_urgent_ready,
-    input logic read_wait_any,
-    input logic [RqCountWidth-1:0] read_wait_count,
-    input logic [RqCountWidth-1:0] read_hit_count,
-    input logic read_miss_any,
-    input logic read_aged_any,
+    input logic write_any,
+    input logic [WqCountWidth-1:0] write_count,
+    input logic read_hit,
     input logic read_urgent_hit,
-    input logic read_urgent_ready,
-    input logic read_issue,
+    input logic read_aged_hit,
+    input logic read_miss,
+    input logic [RqCountWidth-1:0] read_hit_count,
+    input logic read_any,
+    input logic [RqCountWidth-1:0] read_count,
+
+    // column commands on the DFI
+    input logic col_issue_valid,
+    input logic col_issue_write,
 
     output logic mode_write,
-    output logic read_armed,
-    output logic read_batch,
-    output logic write_armed
+    output logic switch_ok,
+    output logic read_reserve,
+    output logic read_batch_armed,
+    output eph_mode_exit_e mode_exit
 );
+
+  localparam int IdleWidth = $clog2(ModeIdleCycles + 1);
 
   logic [15:0] batch_timer;
   logic [RqCountWidth-1:0] batch_left;
+  logic [IdleWidth-1:0] idle_cycles;
   logic batch_ready;
-  logic hold_read;
-  logic hold_read_hit;
-  logic hold_write;
-  logic go_write;
-  logic go_read;
-  logic arm_read;
+  logic mode_column;
+  eph_mode_exit_e exit_next;
 
-  assign batch_ready = (read_wait_count >= RqCountWidth'(policy.batch_count)) ||
+  // A read batch is ready when batch_count reads wait or the oldest has waited batch_time. Reads
+  // do not issue in Write, so the time since a read first waited in this write phase stands for
+  // the oldest read's wait.
+  assign batch_ready = (read_count >= RqCountWidth'(policy.batch_count)) ||
       (batch_timer >= policy.batch_time);
 
-  // read phase: the reads waiting at the switch and urgent read hits keep it. At the high
-  // watermark only batch reads with an open row keep it, because a batch read that lost its
-  // row would otherwise hold the phase until the age cap while capture overflows.
-  assign hold_read = read_urgent_hit || (batch_left != '0 && read_wait_any);
-  assign hold_read_hit = read_urgent_hit || (batch_left != '0 && read_hit_count != '0);
-  assign go_write = !mode_write && ((write_urgent_ready && !read_urgent_hit) ||
-      (!hold_read_hit && (wq_count >= WqCountWidth'(policy.wm_high))) ||
-      (!hold_read && ((!read_wait_any && write_any) ||
-      (write_armed && write_aged_any && !write_aged_miss))));
+  assign mode_column = col_issue_valid && (col_issue_write == mode_write);
 
-  // write phase: a read batch is armed at the low watermark or by an aged read, and the
-  // switch waits until the armed reads have their rows open
-  assign hold_write = write_urgent_hit || write_aged_hit;
-  assign arm_read = read_wait_any &&
-      (((wq_count <= WqCountWidth'(policy.wm_low)) && batch_ready) || read_aged_any);
-  assign go_read = mode_write && (!write_any || read_urgent_ready ||
-      (!hold_write && read_armed && read_wait_any &&
-      ((read_hit_count >= RqCountWidth'(policy.batch_count)) || !read_miss_any)));
+  always_comb begin
+    exit_next = ExitNone;
+    if (switch_ok && mode_write && read_hit) begin
+      if (read_urgent_hit) exit_next = ExitW1;
+      else if (batch_armed && (!read_miss || read_hit_count >= RqCountWidth'(policy.batch_count)))
+        exit_next = ExitW2;
+      else if (!write_any) exit_next = ExitW3;
+      else if (idle_cycles >= IdleWidth'(ModeIdleCycles)) exit_next = ExitW4;
+      else if (read_aged_hit && (write_count <= WqCountWidth'(policy.wm_low))) exit_next = ExitW5;
+    end else if (switch_ok && !mode_write && write_hit) begin
+      if (write_urgent_hit) exit_next = ExitR1;
+      else if (batch_left == '0) exit_next = ExitR2;
+      else if (write_count >= WqCountWidth'(policy.wm_high)) exit_next = ExitR3;
+      else if (!read_any) exit_next = ExitR4;
+      else if (idle_cycles >= IdleWidth'(ModeIdleCycles)) exit_next = ExitR5;
+    end
+  end
 
-  // reads of the current batch keep their banks reserved against aged writes
-  assign read_batch = !mode_write && batch_left != '0;
+  // aged reads reserve their banks in Write once the phase has issued a column command
+  assign read_reserve = switch_ok;
+
+  // A ready batch at the low watermark reserves the banks of every read, so their rows open in
+  // the write phase, and exit W2 waits for them.
+  logic batch_armed;
+  assign batch_armed = switch_ok && (write_count <= WqCountWidth'(policy.wm_low)) && batch_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_batch_armed <= 1'b0;
+    end else begin
+      read_batch_armed <= mode_write && batch_armed && exit_next == ExitNone;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_write  <= 1'b0;
-      read_armed  <= 1'b0;
-      write_armed <= 1'b0;
+      switch_ok   <= 1'b1;
+      mode_exit   <= ExitNone;
       batch_timer <= '0;
       batch_left  <= '0;
+      idle_cycles <= '0;
     end else begin
-      if (go_write) begin
-        mode_write  <= 1'b1;
-        write_armed <= 1'b0;
-        batch_left  <= '0;
-      end else if (go_read) begin
-        mode_write  <= 1'b0;
-        read_armed  <= 1'b0;
+      mode_exit <= exit_next;
+      if (exit_next != ExitNone) begin
+        mode_write  <= !mode_write;
+        switch_ok   <= 1'b0;
+        idle_cycles <= '0;
         batch_timer <= '0;
-        batch_left  <= read_wait_count;
-      end else if (mode_write) begin
-        read_armed <= (read_armed || arm_read) && read_wait_any;
-        if (!read_wait_any) batch_timer <= '0;
-        else if (batch_timer != '1) batch_timer <= batch_timer + 16'd1;
+        // the batch is the unblocked reads waiting at the switch to Read
+        batch_left  <= mode_write ? read_count : '0;
       end else begin
-        write_armed <= (write_armed || write_aged_any) && write_aged_any;
-        if (read_issue && batch_left != '0) batch_left <= batch_left - 1'b1;
+        if (mode_column) switch_ok <= 1'b1;
+        if (mode_column) idle_cycles <= '0;
+        else if (idle_cycles != IdleWidth'(ModeIdleCycles)) idle_cycles <= idle_cycles + 1'b1;
+        if (!mode_write || !read_any) batch_timer <= '0;
+        else if (batch_timer != '1) batch_timer <= batch_timer + 16'd1;
+        if (!mode_write && mode_column && batch_left != '0) batch_left <= batch_left - 1'b1;
       end
     end
   end
 
 `ifndef SYNTHESIS
-  eph_mode_armed_in_write :
-  assert property (@(posedge clk) disable iff (!rst_n) read_armed |-> mode_write);
+  // +sched_switches lists the switches
+  bit trace;
+  initial trace = $test$plusargs("sched_switches");
+  always @(posedge clk) begin
+    if (trace && rst_n && exit_next != ExitNone) begin
+      $display("sched %t: %s, write count %0d, read count %0d, batch left %0d", $time,
+               exit_next.name(), write_count, read_count, batch_left);
+    end
+  end
 
-  eph_mode_one_switch :
-  assert property (@(posedge clk) disable iff (!rst_n) !(go_read && go_write));
+  // no two switches without a column command of the phase between them
+  eph_mode_switch_after_column :
+  assert property (@(posedge clk) disable iff (!rst_n) exit_next != ExitNone |-> switch_ok);
+
+  eph_mode_exit_matches_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exit_next != ExitNone |-> (mode_write == (exit_next inside {ExitW1, ExitW2, ExitW3, ExitW4, ExitW5})));
 `endif
 
 endmodule

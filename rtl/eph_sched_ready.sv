@@ -1,5 +1,13 @@
+// ready stage of one queue: each entry's next command and whether it is a candidate
+//
+// Reservation levels: an urgent request reserves at level 2, an aged request of the other mode
+// at level 1 while reserve_aged allows it. A bank reserved for another row takes column commands only from a reserving hit
+// of at least the same level, and its open row is held against a PRE only by a reserving hit of
+// at least the PRE's level. Requests of the other mode reserve only once the current phase has
+// issued a column command (switch_ok), so a switch's target hit keeps its row until then.
 module eph_sched_ready
   import eph_pkg::*;
+  import eph_sched_pkg::*;
 #(
     parameter int unsigned Depth = 64
 ) (
@@ -10,8 +18,10 @@ module eph_sched_ready
     input logic [Depth-1:0] aged,
 
     input logic current,
-    input logic reserve_all,
+    input logic switch_ok,
     input logic reserve_aged,
+    input logic reserve_all,
+    input logic block,
 
     input logic [NumBanks-1:0] bank_open,
     input logic [NumBanks-1:0] col_look,
@@ -20,94 +30,101 @@ module eph_sched_ready
     input logic [BanksPerGroup-1:0] ref_pending_index,
     input logic [BanksPerGroup-1:0] ref_urgent_index,
 
-    output logic [NumBanks-1:0] hit_bank,
+    // this queue's bank summaries
     output logic [NumBanks-1:0] used_bank,
-    output logic [NumBanks-1:0] reserve_bank,
-    output logic [NumBanks-1:0] reserve_hit_bank,
-    output logic [NumBanks-1:0] senior_bank,
+    output logic [NumBanks-1:0] hit_bank,
+    output logic [NumBanks-1:0] miss1_bank,
+    output logic [NumBanks-1:0] miss2_bank,
+    output logic [NumBanks-1:0] hold1_bank,
+    output logic [NumBanks-1:0] hold2_bank,
 
-    input logic [NumBanks-1:0] hold_bank,
-    input logic [NumBanks-1:0] current_bank,
-    input logic [NumBanks-1:0] reserved_bank,
-    input logic [NumBanks-1:0] reserved_hit_bank,
-    input logic [NumBanks-1:0] senior_reserved_bank,
+    // summaries of both queues and of the current mode
+    input logic [NumBanks-1:0] cur_used_bank,
+    input logic [NumBanks-1:0] cur_hit_bank,
+    input logic [NumBanks-1:0] all_miss1_bank,
+    input logic [NumBanks-1:0] all_miss2_bank,
+    input logic [NumBanks-1:0] all_hold1_bank,
+    input logic [NumBanks-1:0] all_hold2_bank,
 
     output logic [Depth-1:0] col_cand,
     output logic [Depth-1:0] row_cand,
-    output logic [Depth-1:0][1:0] row_class
+    output logic [Depth-1:0][1:0] row_class,
+    output logic [Depth-1:0] ready_hit,
+    output logic [Depth-1:0] timed_hit
 );
-
-  localparam logic [1:0] ClassOther = 2'd0;
-  localparam logic [1:0] ClassCurrent = 2'd1;
-  localparam logic [1:0] ClassReserved = 2'd2;
-  localparam logic [1:0] ClassUrgent = 2'd3;
 
   logic [Depth-1:0][BankBits-1:0] bank;
   logic [Depth-1:0][BankIndexBits-1:0] index;
   logic [Depth-1:0] reserving;
-  logic [Depth-1:0] senior;
 
   always_comb begin
     for (int entry = 0; entry < Depth; entry++) begin
       bank[entry] = eph_bank_id(addr[entry].bg, addr[entry].bank);
       index[entry] = addr[entry].bank;
       reserving[entry] = pending[entry] &&
-          (urgent[entry] || reserve_all || (reserve_aged && aged[entry]));
-      senior[entry] = pending[entry] && (urgent[entry] || aged[entry]);
+          ((urgent[entry] && (current || switch_ok)) || (!current && (reserve_all || (aged[entry] && reserve_aged))));
     end
   end
 
-  // bank summaries for the other queue and the bank rules
   always_comb begin
-    hit_bank = '0;
-    used_bank = '0;
-    reserve_bank = '0;
-    reserve_hit_bank = '0;
-    senior_bank = '0;
+    used_bank  = '0;
+    hit_bank   = '0;
+    miss1_bank = '0;
+    miss2_bank = '0;
+    hold1_bank = '0;
+    hold2_bank = '0;
     for (int entry = 0; entry < Depth; entry++) begin
       if (pending[entry]) used_bank[bank[entry]] = 1'b1;
       if (pending[entry] && row_hit[entry]) hit_bank[bank[entry]] = 1'b1;
-      if (reserving[entry] && !row_hit[entry]) reserve_bank[bank[entry]] = 1'b1;
-      if (reserving[entry] && row_hit[entry]) reserve_hit_bank[bank[entry]] = 1'b1;
-      if (reserving[entry] && senior[entry] && !row_hit[entry]) senior_bank[bank[entry]] = 1'b1;
+      if (reserving[entry] && !row_hit[entry]) begin
+        miss1_bank[bank[entry]] = 1'b1;
+        if (urgent[entry]) miss2_bank[bank[entry]] = 1'b1;
+      end
+      if (reserving[entry] && row_hit[entry]) begin
+        hold1_bank[bank[entry]] = 1'b1;
+        if (urgent[entry]) hold2_bank[bank[entry]] = 1'b1;
+      end
     end
   end
 
-  // per-entry candidates
   always_comb begin
     for (int entry = 0; entry < Depth; entry++) begin
+      logic [BankBits-1:0] b;
       logic open;
       logic act_ok;
       logic pre_ok;
-      logic held;
-      open = bank_open[bank[entry]];
-      act_ok = !open && act_look[bank[entry]] && !ref_pending_index[index[entry]];
-      pre_ok = open && !row_hit[entry] && pre_look[bank[entry]];
-      held = hold_bank[bank[entry]] || reserved_hit_bank[bank[entry]];
+      logic col_free;
+      b = bank[entry];
+      open = bank_open[b];
+      act_ok = !open && act_look[b] && !ref_pending_index[index[entry]];
+      pre_ok = open && !row_hit[entry] && pre_look[b];
 
-      // An aged hit yields its row only to an aged or urgent reservation. Armed reads would
-      // otherwise close the row of an old capture write, and the trace buffer stalls on its tag
-      // window behind that one write.
-      col_cand[entry] = current && pending[entry] && row_hit[entry] && open &&
-          col_look[bank[entry]] && !ref_urgent_index[index[entry]] &&
-          (!reserved_bank[bank[entry]] || reserving[entry] ||
-           (senior[entry] && !senior_reserved_bank[bank[entry]]));
+      // a bank reserved for another row takes column commands only from a reserving hit of at
+      // least the same level
+      col_free = !all_miss1_bank[b] ||
+          (reserving[entry] && (urgent[entry] || !all_miss2_bank[b]));
+      ready_hit[entry] = pending[entry] && row_hit[entry] && open && col_free &&
+          !ref_urgent_index[index[entry]];
+      timed_hit[entry] = ready_hit[entry] && col_look[b];
+      col_cand[entry] = !block && current && timed_hit[entry];
 
       row_class[entry] = ClassOther;
-      row_cand[entry] = 1'b0;
+      row_cand[entry]  = 1'b0;
       if (reserving[entry]) begin
         row_class[entry] = urgent[entry] ? ClassUrgent : ClassReserved;
-        row_cand[entry]  = act_ok || (pre_ok && !reserved_hit_bank[bank[entry]]);
+        row_cand[entry] = (act_ok && (urgent[entry] || !all_miss2_bank[b])) ||
+            (pre_ok && !all_hold2_bank[b] && (urgent[entry] || !all_hold1_bank[b]));
       end else if (current) begin
         row_class[entry] = ClassCurrent;
-        row_cand[entry] = pending[entry] && !reserved_bank[bank[entry]] &&
-            (act_ok || (pre_ok && !held));
+        row_cand[entry] = pending[entry] && !all_miss1_bank[b] &&
+            (act_ok || (pre_ok && !cur_hit_bank[b] && !all_hold1_bank[b]));
       end else begin
-        // other-mode hits of this queue hold their row too, or two of its requests to one bank
-        // would close each other's rows until the mode changes
-        row_cand[entry] = pending[entry] && !current_bank[bank[entry]] &&
-            !reserved_bank[bank[entry]] && (act_ok || (pre_ok && !held && !hit_bank[bank[entry]]));
+        // other-mode requests go only to banks the current mode does not use, and hits of
+        // their own queue hold their row, or two of them would close each other's rows
+        row_cand[entry] = pending[entry] && !cur_used_bank[b] && !all_miss1_bank[b] &&
+            (act_ok || (pre_ok && !all_hold1_bank[b] && !hit_bank[b]));
       end
+      if (block) row_cand[entry] = 1'b0;
     end
   end
 

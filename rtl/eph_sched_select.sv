@@ -1,57 +1,88 @@
-module eph_sched_select
-  import eph_pkg::*;
-#(
+// age pick of one class of one queue, over select 1 and select 2
+//
+// Select 1 applies the in-flight mask, keeps the candidates of the highest priority class
+// present and reduces their age compare over blocks of Block entries: partial[e][k] says that
+// block k holds a kept candidate older than entry e. Select 2 ORs the blocks, so the entry
+// without an older kept candidate is the pick: the oldest candidate of the highest class.
+module eph_sched_select #(
     parameter int unsigned Depth = 64,
-    parameter bit UseGroupMask = 1'b0
+    parameter int unsigned ClassBits = 1,
+    localparam int unsigned Block = (Depth >= 16) ? 16 : Depth,
+    localparam int unsigned Blocks = Depth / Block
 ) (
-    input logic [Depth-1:0] cand,
-    input logic [Depth-1:0][1:0] cand_class,
-    input logic [Depth-1:0][Depth-1:0] older,
-    input eph_dram_addr_t [Depth-1:0] addr,
-    input logic [Depth-1:0] entry_busy,
-    input logic [NumBanks-1:0] bank_busy,
-    input logic [BankGroups-1:0] group_busy,
-    input logic [NumBanks-1:0] bank_open,
-    input logic all_busy,
-    input logic act_busy,
+    input logic clk,
+    input logic rst_n,
 
+    // select 1
+    input logic [Depth-1:0] cand,
+    input logic [Depth-1:0][ClassBits-1:0] cand_class,
+    input logic [Depth-1:0] mask,
+    input logic [Depth-1:0][Depth-1:0] older,
+
+    // select 2
     output logic pick_valid,
     output logic [Depth-1:0] pick,
-    output logic [1:0] pick_class
+    output logic [ClassBits-1:0] pick_class
 );
 
+  localparam int unsigned Classes = 1 << ClassBits;
+
   logic [Depth-1:0] open_cand;
+  logic [Classes-1:0] present;
+  logic [ClassBits-1:0] top_class;
   logic [Depth-1:0] top_cand;
-  logic [3:1] class_present;
+  logic [Depth-1:0][Blocks-1:0] partial;
 
-  // in-flight masks
   always_comb begin
+    open_cand = cand & ~mask;
+    for (int unsigned cls = 0; cls < Classes; cls++) begin
+      present[cls] = 1'b0;
+      for (int entry = 0; entry < Depth; entry++) begin
+        present[cls] |= open_cand[entry] && cand_class[entry] == ClassBits'(cls);
+      end
+    end
+    top_class = '0;
+    for (int unsigned cls = 1; cls < Classes; cls++) begin
+      if (present[cls]) top_class = ClassBits'(cls);
+    end
     for (int entry = 0; entry < Depth; entry++) begin
-      logic [BankBits-1:0] bank;
-      bank = eph_bank_id(addr[entry].bg, addr[entry].bank);
-      open_cand[entry] = cand[entry] && !all_busy && !entry_busy[entry] && !bank_busy[bank] &&
-          !(UseGroupMask && group_busy[addr[entry].bg]) && !(act_busy && !bank_open[bank]);
+      top_cand[entry] = open_cand[entry] && cand_class[entry] == top_class;
+    end
+    for (int entry = 0; entry < Depth; entry++) begin
+      for (int unsigned block = 0; block < Blocks; block++) begin
+        partial[entry][block] = |(top_cand[block*Block+:Block] & older[entry][block*Block+:Block]);
+      end
     end
   end
 
-  // highest class present
-  always_comb begin
-    class_present = '0;
-    for (int entry = 0; entry < Depth; entry++) begin
-      if (open_cand[entry] && cand_class[entry] != 2'd0) class_present[cand_class[entry]] = 1'b1;
-    end
-    pick_class = class_present[3] ? 2'd3 : class_present[2] ? 2'd2 : class_present[1] ? 2'd1 : 2'd0;
-    for (int entry = 0; entry < Depth; entry++) begin
-      top_cand[entry] = open_cand[entry] && cand_class[entry] == pick_class;
+  logic [Depth-1:0] top_reg;
+  logic [Depth-1:0][Blocks-1:0] partial_reg;
+  logic [ClassBits-1:0] class_reg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      top_reg <= '0;
+      partial_reg <= '0;
+      class_reg <= '0;
+    end else begin
+      top_reg <= top_cand;
+      partial_reg <= partial;
+      class_reg <= top_class;
     end
   end
 
-  // age matrix: an entry wins when no older candidate remains
   always_comb begin
     for (int entry = 0; entry < Depth; entry++) begin
-      pick[entry] = top_cand[entry] && ((top_cand & older[entry]) == '0);
+      pick[entry] = top_reg[entry] && partial_reg[entry] == '0;
     end
-    pick_valid = |top_cand;
+    pick_valid = |top_reg;
+    pick_class = class_reg;
   end
+
+`ifndef SYNTHESIS
+  // the age matrix is a strict order among live entries, so one candidate wins
+  eph_select_one_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick) && (pick_valid == (pick != '0)));
+`endif
 
 endmodule

@@ -51,6 +51,13 @@ module tb_eph_scheduler;
   logic queues_empty;
   eph_dfi_cmd_t [DfiPhases-1:0] dfi_cmd;
   eph_sched_evt_t evt;
+  logic pwr_valid;
+  eph_cmd_e pwr_cmd;
+  logic pwr_hold;
+  logic pwr_done;
+  logic init_evt_valid;
+  eph_bank_evt_t init_evt;
+  logic init_flush;
 
   eph_scheduler #(
       .CFG(CFG)
@@ -90,6 +97,13 @@ module tb_eph_scheduler;
       .ref_urgent_index(ref_urgent_index),
       .index_busy(index_busy),
       .queues_empty(queues_empty),
+      .pwr_valid(pwr_valid),
+      .pwr_cmd(pwr_cmd),
+      .pwr_hold(pwr_hold),
+      .pwr_done(pwr_done),
+      .init_evt_valid(init_evt_valid),
+      .init_evt(init_evt),
+      .init_flush(init_flush),
       .dfi_cmd(dfi_cmd),
       .evt(evt)
   );
@@ -303,6 +317,7 @@ module tb_eph_scheduler;
   } log_t;
 
   log_t cmd_log[$];
+  log_t power_log[$];
   int violations;
   int col_count;
   int row_count;
@@ -484,6 +499,14 @@ module tb_eph_scheduler;
         last_refab = now;
         row_count++;
       end
+      CmdPde, CmdSre: begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (ref_open[b]) violation($sformatf("%s with bank %0d open", command.cmd.name(), b));
+          need(now, last_pre[b], int'(timing.trp), {command.cmd.name(), " tRP"});
+        end
+        power_log.push_back('{now, command.cmd, 0, 0, -1});
+      end
+      CmdPdx, CmdSrx: power_log.push_back('{now, command.cmd, 0, 0, -1});
       default: violation($sformatf("unexpected command %s", command.cmd.name()));
     endcase
   endfunction
@@ -509,8 +532,8 @@ module tb_eph_scheduler;
               })
           )
         };
-      $display("%0d wq %0d rq %0d mode %0d armed %0d%s", cycle, wq_count, rq_count, dut.mode_write,
-               dut.read_armed, line);
+      $display("%0d wq %0d rq %0d mode %0d ok %0d%s", cycle, wq_count, rq_count, dut.mode_write,
+               dut.switch_ok, line);
     end
   end
 
@@ -648,6 +671,14 @@ module tb_eph_scheduler;
     issue_cycle.delete();
     insert_cycle.delete();
     cmd_log.delete();
+    power_log.delete();
+    switches.delete();
+    pwr_valid = 1'b0;
+    pwr_cmd = CmdNop;
+    pwr_hold = 1'b0;
+    init_evt_valid = 1'b0;
+    init_evt = '0;
+    init_flush = 1'b0;
     overflow_count = 0;
     reset_reference();
     step(3);
@@ -779,6 +810,26 @@ module tb_eph_scheduler;
     wait_issue(b, 400, "conflict");
     measure_conflict(start, b, "shifted miss then conflict");
 
+    // An ACT lands in slot 1 when a column command in slot 3 of the cycle before holds slot 0:
+    // a read of bank 8 is placed tRCD after its ACT in slot 0, so its RD is in slot 3. The miss
+    // to bank 0 is pushed later and later until its ACT meets that RD; its PRE for the conflict
+    // then waits tRAS, in slot 2.
+    for (int delay = 0; delay < 24 && conflict_slots[2] == 0; delay++) begin
+      int act_time;
+      restart($sformatf("isolated conflict after an ACT behind a column command, delay %0d", delay));
+      start = cycle * DfiPhases;
+      push(0, 8, 3, 1, x);
+      step(delay);
+      push(0, 0, 5, 1, m);
+      push(0, 0, 7, 0, b);
+      wait_issue(b, 400, "conflict");
+      act_time = find_log(CmdAct, 0, start);
+      if (act_time % 4 == 1) measure_conflict(act_time, b, "miss in slot 1 then conflict");
+      else if (issue_time[b] + int'(timing.tcl) - find_log(CmdPre, 0, act_time) !=
+               int'(timing.trp) + int'(timing.trcd) + int'(timing.tcl))
+        $fatal(1, "delay %0d: conflict not exact", delay);
+    end
+
     foreach (conflict_slots[s])
       if (conflict_slots[s] == 0) $fatal(1, "no conflict measured from PRE slot %0d", s);
     foreach (hit_slots[s]) if (hit_slots[s] == 0) $fatal(1, "no read measured from RD slot %0d", s);
@@ -819,6 +870,10 @@ module tb_eph_scheduler;
              policy.conflict_threshold, policy.age_cap);
     if (waited < int'(policy.conflict_threshold) || waited >= int'(policy.age_cap))
       $fatal(1, "flood: read not served through the conflict threshold");
+    // the reserving read's hit ends the write phase through exit W5
+    if (!took_exit(eph_sched_pkg::ExitW5, 0))
+      $fatal(1, "flood: no exit W5, switches%s", switch_list(0));
+    $display("  switches%s", switch_list(0));
     drain(3000, "flood");
 
     // the largest legal threshold, one cycle under the age cap, leaves the cap to decide
@@ -1006,10 +1061,434 @@ module tb_eph_scheduler;
     drain(2000, "hold");
   endtask
 
+
+  // mode switches as the testbench sees them: the exit named at each switch
+  typedef struct {
+    int cycle;
+    eph_sched_pkg::eph_mode_exit_e exit_;
+  } switch_t;
+  switch_t switches[$];
+
+  always @(negedge clk) begin
+    if (rst_n && dut.u_mode.mode_exit != eph_sched_pkg::ExitNone)
+      switches.push_back('{cycle, dut.u_mode.mode_exit});
+  end
+
+  function automatic string switch_list(int after);
+    string text;
+    text = "";
+    foreach (switches[i])
+    if (switches[i].cycle >= after)
+      text = {text, $sformatf(" %0d:%s", switches[i].cycle, switches[i].exit_.name())};
+    return text;
+  endfunction
+
+  function automatic bit took_exit(eph_sched_pkg::eph_mode_exit_e exit_, int after);
+    foreach (switches[i]) if (switches[i].cycle >= after && switches[i].exit_ == exit_) return 1;
+    return 0;
+  endfunction
+
+  task automatic wait_mode(bit write, int limit, string name);
+    int waited;
+    waited = 0;
+    while (dut.mode_write != write) begin
+      step();
+      waited++;
+      if (waited > limit)
+        $fatal(1, "%s: mode %0d not reached after %0d cycles", name, write, limit);
+    end
+  endtask
+
+  task automatic expect_exit(eph_sched_pkg::eph_mode_exit_e exit_, int after, int limit, string name);
+    int waited;
+    waited = 0;
+    while (!took_exit(exit_, after)) begin
+      step();
+      waited++;
+      if (waited > limit)
+        $fatal(1, "%s: no %s within %0d cycles, switches%s", name, exit_.name(), limit,
+               switch_list(after));
+    end
+    $display("  switches%s", switch_list(after));
+  endtask
+
+  // W1: an urgent read hit ends a write phase that a steady write stream keeps busy. The read
+  // conflicts with the stream's row in bank 16, so it reserves one cycle before the age cap and
+  // becomes a ready hit only once urgent.
+  task automatic test_exit_w1();
+    int r;
+    int count;
+    int start;
+    policy.age_cap = 12'd300;
+    policy.conflict_threshold = 12'd299;
+    restart("mode exit W1: urgent read");
+    count = 0;
+    for (int i = 0; i < 30; i++) begin
+      int id;
+      push(1, 16 + i % BankGroups, 1, i / BankGroups, id);
+      count++;
+    end
+    wait_mode(1, 200, "W1");
+    start = cycle;
+    push(0, 16, 7, 5, r);
+    for (int i = 0; i < 2000 && !issue_time.exists(r); i++) begin
+      int id;
+      if (wq_count < 30) begin
+        push(1, 16 + count % BankGroups, 1, (count / BankGroups) % 64, id);
+        count++;
+      end
+      step();
+    end
+    expect_exit(eph_sched_pkg::ExitW1, start, 10, "W1");
+    $display("  urgent read waited %0d cycles", issue_cycle[r] - insert_cycle[r]);
+    drain(3000, "W1");
+    policy.age_cap = 12'd900;
+    policy.conflict_threshold = 12'd250;
+  endtask
+
+  // W2: a read batch is ready with the write queue at its low watermark
+  task automatic test_exit_w2();
+    int id;
+    int start;
+    restart("mode exit W2: read batch at the low watermark");
+    for (int g = 0; g < 8; g++) open_row(8 + g, 2);
+    // writes to one bank group drain at one per tCCD_L_WR, so some stay pending
+    for (int i = 0; i < 10; i++) push(1, 0, 1, i, id);
+    wait_mode(1, 200, "W2");
+    step(10);
+    start = cycle;
+    for (int i = 0; i < int'(policy.batch_count); i++) push(0, 8 + i % BankGroups, 2, i, id);
+    expect_exit(eph_sched_pkg::ExitW2, start, 100, "W2");
+    drain(3000, "W2");
+  endtask
+
+  // W3: the write queue drains while fewer reads than a batch wait
+  task automatic test_exit_w3();
+    int id;
+    int start;
+    restart("mode exit W3: writes drained");
+    open_row(9, 3);
+    for (int i = 0; i < 4; i++) push(1, 16 + i, 1, i, id);
+    wait_mode(1, 200, "W3");
+    start = cycle;
+    push(0, 9, 3, 7, id);
+    expect_exit(eph_sched_pkg::ExitW3, start, 200, "W3");
+    drain(3000, "W3");
+  endtask
+
+  // W4: the only write waits for write recovery before its PRE, so no WR goes for more than
+  // ModeIdleCycles while a read hit waits
+  task automatic test_exit_w4();
+    int id;
+    int w;
+    int start;
+    restart("mode exit W4: no WR for ModeIdleCycles");
+    open_row(9, 3);
+    push(1, 0, 5, 1, w);
+    wait_issue(w, 300, "W4");
+    if (!dut.mode_write) $fatal(1, "W4: not in Write after the first write");
+    start = cycle;
+    push(1, 0, 7, 2, id);
+    push(0, 9, 3, 7, id);
+    expect_exit(eph_sched_pkg::ExitW4, start, 100, "W4");
+    if (switches[switches.size()-1].cycle - start > eph_sched_pkg::ModeIdleCycles + 6)
+      $fatal(1, "W4: switch %0d cycles after the read", switches[switches.size()-1].cycle - start);
+    drain(3000, "W4");
+  endtask
+
+  // R1: a write that reaches the age cap takes its bank from a stream of read hits
+  task automatic test_exit_r1();
+    int id;
+    int w;
+    int start;
+    policy.age_cap = 12'd200;
+    policy.conflict_threshold = 12'd199;
+    restart("mode exit R1: urgent write");
+    open_row(0, 3);
+    start = cycle;
+    push(1, 0, 5, 1, w);
+    for (int i = 0; i < 600 && !issue_time.exists(w); i++) begin
+      if (rq_count < 4) push(0, 0, 3, i % 64, id);
+      step();
+    end
+    expect_exit(eph_sched_pkg::ExitR1, start, 10, "R1");
+    $display("  urgent write waited %0d cycles", issue_cycle[w] - insert_cycle[w]);
+    drain(3000, "R1");
+    policy.age_cap = 12'd900;
+    policy.conflict_threshold = 12'd250;
+  endtask
+
+  // enter Read through W3 with `reads` read hits to bank 1 row 2 counted into the batch
+  task automatic enter_read_batch(int reads, string name);
+    int id;
+    int w;
+    open_row(1, 2);
+    open_row(2, 4);
+    push(1, 2, 4, 1, w);
+    wait_issue(w, 300, name);
+    for (int i = 0; i < reads; i++) push(0, 1, 2, 10 + i, id);
+    wait_mode(0, 300, name);
+  endtask
+
+  // R2: the batch counted at the switch has issued and a write hit waits
+  task automatic test_exit_r2();
+    int id;
+    int start;
+    restart("mode exit R2: batch done");
+    enter_read_batch(4, "R2");
+    start = cycle;
+    push(1, 2, 4, 2, id);
+    expect_exit(eph_sched_pkg::ExitR2, start, 200, "R2");
+    drain(3000, "R2");
+  endtask
+
+  // R3: the write queue reaches its high watermark in the middle of a batch
+  task automatic test_exit_r3();
+    int id;
+    int start;
+    restart("mode exit R3: high watermark");
+    enter_read_batch(24, "R3");
+    start = cycle;
+    for (int i = 0; i < int'(policy.wm_high); i++) push(1, 2, 4, i, id);
+    expect_exit(eph_sched_pkg::ExitR3, start, 200, "R3");
+    drain(3000, "R3");
+  endtask
+
+  // R5: the batch's last read is a conflict whose PRE waits for write recovery, so no RD goes
+  // for ModeIdleCycles while a write hit waits
+  task automatic test_exit_r5();
+    int id;
+    int w;
+    int start;
+    restart("mode exit R5: no RD for ModeIdleCycles");
+    open_row(1, 2);
+    open_row(2, 4);
+    push(1, 0, 5, 1, w);
+    wait_issue(w, 300, "R5");
+    push(0, 1, 2, 3, id);
+    push(0, 0, 7, 4, id);
+    wait_mode(0, 300, "R5");
+    start = cycle;
+    push(1, 2, 4, 2, id);
+    expect_exit(eph_sched_pkg::ExitR5, start, 200, "R5");
+    drain(3000, "R5");
+  endtask
+
+  // R4 (no read pending) is always also R2: every read counted into the batch was pending and
+  // leaves only by issuing, so the batch is done once no read is pending, and R2 names the exit
+  task automatic test_exit_r4();
+    int id;
+    int start;
+    restart("mode exit R4: no read pending, named R2");
+    enter_read_batch(2, "R4");
+    start = cycle;
+    push(1, 2, 4, 2, id);
+    expect_exit(eph_sched_pkg::ExitR2, start, 200, "R4");
+    if (rq_count != 0) $fatal(1, "R4: reads still pending at the switch");
+    drain(3000, "R4");
+  endtask
+
+  // Eight sources, each with one request at a time, on two rows of reads and two rows of writes
+  // in four banks: no DFI idle stretch may exceed the idle bound while a read hit waits.
+  int worker_id[8];
+  int worker_wait[8];
+
+  task automatic test_idle_sources();
+    int idle_run;
+    int longest_idle;
+    int longest_gap;
+    int gap;
+    int reads;
+    int writes;
+    int worst_read;
+    restart("eight sources on two read rows and two write rows");
+    foreach (worker_id[w]) begin
+      worker_id[w] = -1;
+      worker_wait[w] = $urandom % 8;
+    end
+    idle_run = 0;
+    longest_idle = 0;
+    longest_gap = 0;
+    gap = 0;
+    reads = 0;
+    writes = 0;
+    worst_read = 0;
+    for (int i = 0; i < 8000; i++) begin
+      foreach (worker_id[w]) begin
+        if (worker_id[w] >= 0 && issue_time.exists(worker_id[w])) begin
+          worker_id[w] = -1;
+          worker_wait[w] = ($urandom % 4 == 0) ? $urandom % 20 : 0;
+        end
+        if (worker_id[w] < 0) begin
+          if (worker_wait[w] > 0) worker_wait[w]--;
+          else if ($urandom % 2 == 0) begin
+            push(0, $urandom % 4, 60 + $urandom % 2, $urandom % 16, worker_id[w]);
+            reads++;
+          end else begin
+            push(1, $urandom % 4, 70 + $urandom % 2, 16 + w, worker_id[w]);
+            writes++;
+          end
+        end
+      end
+      step();
+      if (dfi_cmd == '0 && dut.rq_free_hit != '0) idle_run++;
+      else idle_run = 0;
+      if (idle_run > longest_idle) longest_idle = idle_run;
+      if (!col_issue_valid && rq_count != 0) gap++;
+      else gap = 0;
+      if (gap > longest_gap) longest_gap = gap;
+    end
+    drain(4000, "sources");
+    foreach (issue_cycle[id])
+    if (issue_cycle[id] - insert_cycle[id] > worst_read) worst_read = issue_cycle[id] - insert_cycle[id];
+    $display("  %0d reads, %0d writes; longest idle DFI with a read hit waiting %0d cycles,",
+             reads, writes, longest_idle);
+    $display("  longest stretch without a column command while reads wait %0d, worst wait %0d",
+             longest_gap, worst_read);
+    if (longest_idle > eph_sched_pkg::IdleBound)
+      $fatal(1, "sources: DFI idle %0d cycles with a read hit waiting", longest_idle);
+    if (worst_read >= int'(policy.age_cap)) $fatal(1, "sources: a request waited %0d cycles", worst_read);
+  endtask
+
+
+  // Bank changes played from the init table go to the bank table and out on bank_evt in the
+  // cycle they arrive, so a row the table leaves open takes a read as a hit.
+  task automatic init_event(bit act, bit all, int bank, int row);
+    @(negedge clk);
+    init_evt_valid = 1'b1;
+    init_evt = '{act: act, all: all, bank: BankBits'(bank), row: RowBits'(row)};
+    #0.2;
+    if (!bank_evt_valid || bank_evt != init_evt) $fatal(1, "init event not passed to bank_evt");
+    // the legality reference takes the played command as issued now
+    if (all) foreach (ref_open[b]) ref_open[b] = 0;
+    else begin
+      ref_open[bank] = act;
+      if (act) begin
+        ref_row[bank] = row;
+        last_act[bank] = cycle * DfiPhases;
+      end else last_pre[bank] = cycle * DfiPhases;
+    end
+    @(negedge clk);
+    init_evt_valid = 1'b0;
+  endtask
+
+  task automatic test_init_events();
+    int id;
+    int start;
+    restart("init table bank events");
+    hold = 1'b1;
+    step(4);
+    init_event(1, 0, 3, 9);
+    init_event(1, 0, 12, 4);
+    init_event(0, 0, 12, 0);
+    init_event(1, 0, 20, 7);
+    step(2);
+    if (!bank_open[3] || bank_row[3] != 9 || bank_open[12] || !bank_open[20])
+      $fatal(1, "init events not in the bank table");
+    @(negedge clk);
+    init_flush = 1'b1;
+    @(negedge clk);
+    init_flush = 1'b0;
+    step(200);
+    hold = 1'b0;
+    start = cycle * DfiPhases;
+    push(0, 3, 9, 5, id);
+    wait_issue(id, 200, "init");
+    if (count_log(CmdAct, 3, start) != 0) $fatal(1, "init: read to the open row took an ACT");
+    // a PREab from the table closes every bank
+    hold = 1'b1;
+    step(4);
+    init_event(0, 1, 0, 0);
+    step(2);
+    if (bank_open != '0) $fatal(1, "init PREab left banks open");
+    step(200);
+    hold = 1'b0;
+    start = cycle * DfiPhases;
+    push(0, 3, 9, 6, id);
+    wait_issue(id, 200, "init");
+    if (count_log(CmdAct, 3, start) != 1) $fatal(1, "init: read after PREab took no ACT");
+    drain(1000, "init");
+    $display("  played ACT, PRE and PREab seen by the bank table and the queues");
+  endtask
+
+  // Power-down: PREab closes the open banks, then PDE in the slot the engine allows, pwr_done
+  // with it; under pwr_hold nothing but the exit is issued.
+  task automatic power_request(eph_cmd_e cmd, int limit, output bit done);
+    int waited;
+    bit seen_look;
+    pwr_cmd = cmd;
+    pwr_valid = 1'b1;
+    waited = 0;
+    seen_look = 0;
+    done = 0;
+    while (!done && waited < limit) begin
+      step();
+      waited++;
+      seen_look |= dut.pde_look || dut.sre_look || dut.pdx_look || dut.srx_look;
+      if (pwr_done) begin
+        bit found;
+        found = 0;
+        for (int phase = 0; phase < DfiPhases; phase++) found |= dfi_cmd[phase].cmd == cmd;
+        if (!found) $fatal(1, "pwr_done without %s on the DFI", cmd.name());
+        done = 1;
+      end
+    end
+    pwr_valid = 1'b0;
+    step();
+    if (pwr_done) $fatal(1, "pwr_done longer than one cycle");
+    if (!done && seen_look) $fatal(1, "%s not placed although the engine allowed it", cmd.name());
+  endtask
+
+  task automatic test_power();
+    int id;
+    int quiet_from;
+    bit done;
+    restart("power-down and self-refresh requests");
+    for (int g = 0; g < 4; g++) open_row(g, 6);
+    power_request(CmdPde, 300, done);
+    if (bank_open != '0) $fatal(1, "power: banks open after the PDE request");
+    if (count_log(CmdPreab, 0, 0) + int'(cmd_log.size() == 0) == 0 && cmd_log.size() != 0)
+      $fatal(1, "power: no PREab before PDE");
+    if (!done) begin
+      $display("  PREab closed the banks; the timing engine's power looks are tied to 0, so PDE, PDX,");
+      $display("  SRE and SRX placement is not exercised with this engine");
+    end else begin
+      pwr_hold = 1'b1;
+      push(0, 5, 1, 1, id);
+      quiet_from = cycle;
+      step(60);
+      if (issue_time.exists(id)) $fatal(1, "power: read issued under pwr_hold");
+      power_request(CmdPdx, 300, done);
+      if (!done) $fatal(1, "power: PDX not placed");
+      pwr_hold = 1'b0;
+      wait_issue(id, 300, "power");
+      if (power_log.size() < 2 || power_log[1].time_ - power_log[0].time_ < int'(timing.tpd))
+        $fatal(1, "power: PDX before tPD");
+      power_request(CmdSre, 400, done);
+      if (!done) $fatal(1, "power: SRE not placed");
+      pwr_hold = 1'b1;
+      step(20);
+      power_request(CmdSrx, 300, done);
+      if (!done) $fatal(1, "power: SRX not placed");
+      pwr_hold = 1'b0;
+      $display("  PDE, PDX, SRE and SRX placed, %0d power commands", power_log.size());
+    end
+    // pwr_hold leaves only the power request
+    pwr_hold = 1'b1;
+    push(0, 9, 1, 1, id);
+    step(80);
+    if (issue_time.exists(id) || cmd_log.size() != 0 && cmd_log[cmd_log.size()-1].cmd inside {CmdAct, CmdRd})
+      if (issue_time.exists(id)) $fatal(1, "power: read issued under pwr_hold");
+    pwr_hold = 1'b0;
+    wait_issue(id, 300, "power");
+    drain(1000, "power");
+  endtask
+
   initial begin
     timing = EphTimingDdr5_4800;
     policy = '{
         age_cap: 12'd900,
+        capture_age_cap: 12'd900,
         conflict_threshold: 12'd250,
         wm_high: 7'd48,
         wm_low: 7'd16,
@@ -1023,6 +1502,12 @@ module tb_eph_scheduler;
         ctrlupd_interval: 16'd0
     };
     hold = 1'b0;
+    pwr_valid = 1'b0;
+    pwr_cmd = CmdNop;
+    pwr_hold = 1'b0;
+    init_evt_valid = 1'b0;
+    init_evt = '0;
+    init_flush = 1'b0;
     ref_valid = 1'b0;
     ref_req = '0;
     ref_pending_index = '0;
@@ -1039,6 +1524,18 @@ module tb_eph_scheduler;
     test_postpone_limit(0);
     test_postpone_limit(1);
     test_hold_quiet();
+    test_exit_w1();
+    test_exit_w2();
+    test_exit_w3();
+    test_exit_w4();
+    test_exit_r1();
+    test_exit_r2();
+    test_exit_r3();
+    test_exit_r4();
+    test_exit_r5();
+    test_idle_sources();
+    test_init_events();
+    test_power();
     test_random(11, 20000);
     test_random(23, 20000);
 

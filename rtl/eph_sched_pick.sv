@@ -1,0 +1,463 @@
+// select 1 and select 2: in-flight masks, age picks of the four classes, and the choice of one
+// column and one row command for select 3
+//
+// Pipeline positions, for a pick that select 1 makes in cycle t (it reaches the DFI in t + 3):
+// the ready stage behind it saw every command on the DFI up to t - 2. The commands it did not
+// see are masked: those on the DFI in t - 1, t and t + 1 by the per-entry masks that this module
+// registers in t - 1 from the DFI outputs, select 3 and select 2's choice, and the one on the
+// DFI in t + 2 by select 2 in t + 1, which drops a pick that meets select 3's command.
+module eph_sched_pick
+  import eph_pkg::*;
+  import eph_sched_pkg::*;
+#(
+    parameter eph_cfg_t CFG = EphCfgDefault,
+    localparam int WqDepth = CFG.wq_depth,
+    localparam int RqDepth = CFG.rq_depth
+) (
+    input logic clk,
+    input logic rst_n,
+    // only the column and activate spacings are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input eph_timing_t timing,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic hold,
+    input logic mode_write,
+
+    // ready stage registers
+    input logic [WqDepth-1:0] wq_col,
+    input logic [WqDepth-1:0] wq_col_urgent,
+    input logic [WqDepth-1:0] wq_row,
+    input logic [WqDepth-1:0][1:0] wq_class,
+    input logic [RqDepth-1:0] rq_col,
+    input logic [RqDepth-1:0] rq_col_urgent,
+    input logic [RqDepth-1:0] rq_row,
+    input logic [RqDepth-1:0][1:0] rq_class,
+    input eph_row_pick_t ref_pick,
+    input eph_row_pick_t pwr_pick,
+
+    // queue state
+    input eph_dram_addr_t [WqDepth-1:0] wq_addr,
+    input logic [WqDepth-1:0][WqDepth-1:0] wq_older,
+    input eph_dram_addr_t [RqDepth-1:0] rq_addr,
+    input logic [RqDepth-1:0][RqDepth-1:0] rq_older,
+    input logic [NumBanks-1:0] bank_open,
+
+    // commands on the DFI outputs
+    // the masks need only the commands' entries and banks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input eph_col_pick_t dfi_col,
+    input eph_row_pick_t dfi_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // select 3 registers
+    output eph_col_pick_t s3_col,
+    output eph_row_pick_t s3_row
+);
+
+  localparam int WqIndexWidth = $clog2(WqDepth);
+  localparam int RqIndexWidth = $clog2(RqDepth);
+
+  // spacings that decide which in-flight column and activate commands mask others
+  logic col_spacing_long;
+  logic act_spacing_long;
+  logic wr_group_long;
+  logic rd_group_long;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_spacing_long <= 1'b1;
+      act_spacing_long <= 1'b1;
+      wr_group_long <= 1'b1;
+      rd_group_long <= 1'b1;
+    end else begin
+      col_spacing_long <= timing.tccd_s > 8'(DfiPhases);
+      act_spacing_long <= timing.trrd_s > 8'(DfiPhases);
+      wr_group_long <= timing.tccd_l_wr > 8'd12 ||
+          10'(timing.tcwl) + 10'(BurstPhases) + 10'(timing.twtr_l) > 10'd12;
+      rd_group_long <= timing.tccd_l > 8'd12 || 10'(timing.tcl) + 10'd10 > 10'(timing.tcwl) + 10'd12;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // select 1
+
+  logic [WqDepth-1:0] wq_col_mask;
+  logic [WqDepth-1:0] wq_row_mask;
+  logic [RqDepth-1:0] rq_col_mask;
+  logic [RqDepth-1:0] rq_row_mask;
+  logic [NumBanks-1:0] busy_banks;
+  logic ref_busy;
+  logic any_busy;
+
+  logic wq_col_valid;
+  logic [WqDepth-1:0] wq_col_pick;
+  logic wq_col_pick_urgent;
+  logic wq_row_valid;
+  logic [WqDepth-1:0] wq_row_pick;
+  logic [1:0] wq_row_class;
+  logic rq_col_valid;
+  logic [RqDepth-1:0] rq_col_pick;
+  logic rq_col_pick_urgent;
+  logic rq_row_valid;
+  logic [RqDepth-1:0] rq_row_pick;
+  logic [1:0] rq_row_class;
+
+  eph_sched_select #(
+      .Depth(WqDepth),
+      .ClassBits(1)
+  ) u_write_col (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cand(wq_col),
+      .cand_class(wq_col_urgent),
+      .mask(wq_col_mask),
+      .older(wq_older),
+      .pick_valid(wq_col_valid),
+      .pick(wq_col_pick),
+      .pick_class(wq_col_pick_urgent)
+  );
+
+  eph_sched_select #(
+      .Depth(WqDepth),
+      .ClassBits(2)
+  ) u_write_row (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cand(wq_row),
+      .cand_class(wq_class),
+      .mask(wq_row_mask),
+      .older(wq_older),
+      .pick_valid(wq_row_valid),
+      .pick(wq_row_pick),
+      .pick_class(wq_row_class)
+  );
+
+  eph_sched_select #(
+      .Depth(RqDepth),
+      .ClassBits(1)
+  ) u_read_col (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cand(rq_col),
+      .cand_class(rq_col_urgent),
+      .mask(rq_col_mask),
+      .older(rq_older),
+      .pick_valid(rq_col_valid),
+      .pick(rq_col_pick),
+      .pick_class(rq_col_pick_urgent)
+  );
+
+  eph_sched_select #(
+      .Depth(RqDepth),
+      .ClassBits(2)
+  ) u_read_row (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cand(rq_row),
+      .cand_class(rq_class),
+      .mask(rq_row_mask),
+      .older(rq_older),
+      .pick_valid(rq_row_valid),
+      .pick(rq_row_pick),
+      .pick_class(rq_row_class)
+  );
+
+  // the refresh and power candidates wait while a command to one of their banks, another
+  // refresh or, for power, any command is in flight
+  eph_row_pick_t s2_ref;
+  eph_row_pick_t s2_pwr;
+  logic [WqDepth-1:0] wq_act;
+  logic [RqDepth-1:0] rq_act;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_ref <= '0;
+      s2_pwr <= '0;
+      wq_act <= '0;
+      rq_act <= '0;
+    end else begin
+      s2_ref <= ref_pick;
+      if (ref_busy || (eph_cmd_banks(1'b1, ref_pick.cmd, ref_pick.bank) & busy_banks) != '0) begin
+        s2_ref.valid <= 1'b0;
+      end
+      s2_pwr <= pwr_pick;
+      if (any_busy) s2_pwr.valid <= 1'b0;
+      // the row commands of select 2 act on the bank state their candidates saw
+      for (int entry = 0; entry < WqDepth; entry++) begin
+        wq_act[entry] <= !bank_open[eph_bank_id(wq_addr[entry].bg, wq_addr[entry].bank)];
+      end
+      for (int entry = 0; entry < RqDepth; entry++) begin
+        rq_act[entry] <= !bank_open[eph_bank_id(rq_addr[entry].bg, rq_addr[entry].bank)];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // select 2: fields of the picks, then one column and one row command
+
+  function automatic logic [EntryBits-1:0] wq_encode(input logic [WqDepth-1:0] onehot);
+    logic [EntryBits-1:0] index;
+    index = '0;
+    for (int entry = 0; entry < WqDepth; entry++) begin
+      if (onehot[entry]) index |= EntryBits'(entry);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [EntryBits-1:0] rq_encode(input logic [RqDepth-1:0] onehot);
+    logic [EntryBits-1:0] index;
+    index = '0;
+    for (int entry = 0; entry < RqDepth; entry++) begin
+      if (onehot[entry]) index |= EntryBits'(entry);
+    end
+    return index;
+  endfunction
+
+  eph_col_pick_t wq_col_next;
+  eph_col_pick_t rq_col_next;
+  eph_row_pick_t wq_row_next;
+  eph_row_pick_t rq_row_next;
+
+  always_comb begin
+    eph_dram_addr_t col_addr;
+    eph_dram_addr_t row_addr;
+    logic act;
+    col_addr = '0;
+    row_addr = '0;
+    act = 1'b0;
+    for (int entry = 0; entry < WqDepth; entry++) begin
+      if (wq_col_pick[entry]) col_addr |= wq_addr[entry];
+      if (wq_row_pick[entry]) begin
+        row_addr |= wq_addr[entry];
+        act |= wq_act[entry];
+      end
+    end
+    wq_col_next = '{
+        valid: wq_col_valid,
+        write: 1'b1,
+        urgent: wq_col_pick_urgent,
+        entry: wq_encode(wq_col_pick),
+        bank: eph_bank_id(col_addr.bg, col_addr.bank),
+        row: col_addr.row,
+        col: col_addr.col
+    };
+    wq_row_next = '{
+        valid: wq_row_valid,
+        src: SrcQueue,
+        cls: wq_row_class,
+        write: 1'b1,
+        cmd: act ? CmdAct : CmdPre,
+        bank: eph_bank_id(row_addr.bg, row_addr.bank),
+        row: row_addr.row
+    };
+  end
+
+  always_comb begin
+    eph_dram_addr_t col_addr;
+    eph_dram_addr_t row_addr;
+    logic act;
+    col_addr = '0;
+    row_addr = '0;
+    act = 1'b0;
+    for (int entry = 0; entry < RqDepth; entry++) begin
+      if (rq_col_pick[entry]) col_addr |= rq_addr[entry];
+      if (rq_row_pick[entry]) begin
+        row_addr |= rq_addr[entry];
+        act |= rq_act[entry];
+      end
+    end
+    rq_col_next = '{
+        valid: rq_col_valid,
+        write: 1'b0,
+        urgent: rq_col_pick_urgent,
+        entry: rq_encode(rq_col_pick),
+        bank: eph_bank_id(col_addr.bg, col_addr.bank),
+        row: col_addr.row,
+        col: col_addr.col
+    };
+    rq_row_next = '{
+        valid: rq_row_valid,
+        src: SrcQueue,
+        cls: rq_row_class,
+        write: 1'b0,
+        cmd: act ? CmdAct : CmdPre,
+        bank: eph_bank_id(row_addr.bg, row_addr.bank),
+        row: row_addr.row
+    };
+  end
+
+  // select 3's commands, if it places them: a hold places nothing
+  eph_col_pick_t s3_col_live;
+  eph_row_pick_t s3_row_live;
+
+  always_comb begin
+    s3_col_live = s3_col;
+    s3_row_live = s3_row;
+    if (hold) begin
+      s3_col_live.valid = 1'b0;
+      s3_row_live.valid = 1'b0;
+    end
+  end
+
+  // only the command and bank of a pick decide whether it meets another
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic act_like(input eph_row_pick_t pick);
+    return pick.valid && pick.cmd inside {CmdAct, CmdRefsb};
+  endfunction
+
+  // a row command that meets select 3's commands
+  function automatic logic row_drop(input eph_row_pick_t pick, input eph_col_pick_t col3,
+                                    input eph_row_pick_t row3, input logic act_long);
+    logic [NumBanks-1:0] banks;
+    banks = eph_cmd_banks(1'b1, pick.cmd, pick.bank);
+    return ((banks & (eph_cmd_banks(row3.valid, row3.cmd, row3.bank) |
+                      eph_cmd_banks(col3.valid, CmdRd, col3.bank))) != '0) ||
+        (act_long && act_like(row3) && act_like(pick));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  eph_col_pick_t col_choice;
+  eph_row_pick_t row_choice;
+
+  always_comb begin
+    eph_col_pick_t col;
+    eph_row_pick_t wq_row_ok;
+    eph_row_pick_t rq_row_ok;
+    eph_row_pick_t ref_ok;
+    eph_row_pick_t pwr_ok;
+    eph_row_pick_t request;
+    logic take_write;
+
+    // the column command of the current mode, unless it meets select 3's commands
+    col = mode_write ? wq_col_next : rq_col_next;
+    if (s3_col_live.valid && (col_spacing_long ||
+        col.bank[BankGroupBits-1:0] == s3_col_live.bank[BankGroupBits-1:0])) begin
+      col.valid = 1'b0;
+    end
+    if (eph_cmd_meets(col.bank, s3_row_live.valid, s3_row_live.cmd, s3_row_live.bank)) begin
+      col.valid = 1'b0;
+    end
+
+    wq_row_ok = wq_row_next;
+    rq_row_ok = rq_row_next;
+    ref_ok = s2_ref;
+    pwr_ok = s2_pwr;
+    if (row_drop(wq_row_next, s3_col_live, s3_row_live, act_spacing_long)) wq_row_ok.valid = 1'b0;
+    if (row_drop(rq_row_next, s3_col_live, s3_row_live, act_spacing_long)) rq_row_ok.valid = 1'b0;
+    if (row_drop(s2_ref, s3_col_live, s3_row_live, act_spacing_long) ||
+        eph_is_refresh(s3_row_live.valid, s3_row_live.cmd)) begin
+      ref_ok.valid = 1'b0;
+    end
+    if (s3_col_live.valid || s3_row_live.valid) pwr_ok.valid = 1'b0;
+
+    // urgent first, then reserved, current and other; a tie goes to the current mode
+    if (wq_row_ok.valid && rq_row_ok.valid) begin
+      take_write = (wq_row_ok.cls > rq_row_ok.cls) ||
+          (wq_row_ok.cls == rq_row_ok.cls && mode_write);
+    end else begin
+      take_write = wq_row_ok.valid;
+    end
+    request = take_write ? wq_row_ok : rq_row_ok;
+
+    // power first, then refresh unless only the request is urgent
+    if (pwr_ok.valid) begin
+      row_choice = pwr_ok;
+    end else if (ref_ok.valid && !(request.valid && request.cls == ClassUrgent &&
+                                   ref_ok.cls != ClassUrgent)) begin
+      row_choice = ref_ok;
+    end else begin
+      row_choice = request;
+    end
+
+    // a power command goes alone
+    col_choice = col;
+    if (row_choice.valid && row_choice.src == SrcPower) col_choice.valid = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_col <= '0;
+      s3_row <= '0;
+    end else begin
+      s3_col <= col_choice;
+      s3_row <= row_choice;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // in-flight masks for the next select 1, from select 2's choice, select 3 and the DFI outputs
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_col_mask <= '0;
+      wq_row_mask <= '0;
+      rq_col_mask <= '0;
+      rq_row_mask <= '0;
+      busy_banks <= '0;
+      ref_busy <= 1'b0;
+      any_busy <= 1'b0;
+    end else begin
+      logic long3;
+      long3 = s3_col_live.write ? wr_group_long : rd_group_long;
+      for (int entry = 0; entry < WqDepth; entry++) begin
+        logic [BankBits-1:0] bank;
+        logic own;
+        logic row_meet;
+        logic col_meet;
+        logic group_meet;
+        bank = eph_bank_id(wq_addr[entry].bg, wq_addr[entry].bank);
+        own = (col_choice.valid && col_choice.write &&
+               col_choice.entry[WqIndexWidth-1:0] == WqIndexWidth'(entry)) ||
+            (s3_col_live.valid && s3_col_live.write &&
+             s3_col_live.entry[WqIndexWidth-1:0] == WqIndexWidth'(entry)) ||
+            (dfi_col.valid && dfi_col.write && dfi_col.entry[WqIndexWidth-1:0] == WqIndexWidth'(entry));
+        row_meet = eph_cmd_meets(bank, row_choice.valid, row_choice.cmd, row_choice.bank) ||
+            eph_cmd_meets(bank, s3_row_live.valid, s3_row_live.cmd, s3_row_live.bank) ||
+            eph_cmd_meets(bank, dfi_row.valid, dfi_row.cmd, dfi_row.bank);
+        col_meet = (col_choice.valid && col_choice.bank == bank) ||
+            (s3_col_live.valid && s3_col_live.bank == bank) || (dfi_col.valid && dfi_col.bank == bank);
+        group_meet = (col_choice.valid && col_choice.bank[BankGroupBits-1:0] == wq_addr[entry].bg) ||
+            (s3_col_live.valid && long3 &&
+             s3_col_live.bank[BankGroupBits-1:0] == wq_addr[entry].bg);
+        wq_col_mask[entry] <= own || row_meet || group_meet;
+        wq_row_mask[entry] <= own || row_meet || col_meet;
+      end
+      for (int entry = 0; entry < RqDepth; entry++) begin
+        logic [BankBits-1:0] bank;
+        logic own;
+        logic row_meet;
+        logic col_meet;
+        logic group_meet;
+        bank = eph_bank_id(rq_addr[entry].bg, rq_addr[entry].bank);
+        own = (col_choice.valid && !col_choice.write &&
+               col_choice.entry[RqIndexWidth-1:0] == RqIndexWidth'(entry)) ||
+            (s3_col_live.valid && !s3_col_live.write &&
+             s3_col_live.entry[RqIndexWidth-1:0] == RqIndexWidth'(entry)) ||
+            (dfi_col.valid && !dfi_col.write &&
+             dfi_col.entry[RqIndexWidth-1:0] == RqIndexWidth'(entry));
+        row_meet = eph_cmd_meets(bank, row_choice.valid, row_choice.cmd, row_choice.bank) ||
+            eph_cmd_meets(bank, s3_row_live.valid, s3_row_live.cmd, s3_row_live.bank) ||
+            eph_cmd_meets(bank, dfi_row.valid, dfi_row.cmd, dfi_row.bank);
+        col_meet = (col_choice.valid && col_choice.bank == bank) ||
+            (s3_col_live.valid && s3_col_live.bank == bank) || (dfi_col.valid && dfi_col.bank == bank);
+        group_meet = (col_choice.valid && col_choice.bank[BankGroupBits-1:0] == rq_addr[entry].bg) ||
+            (s3_col_live.valid && long3 &&
+             s3_col_live.bank[BankGroupBits-1:0] == rq_addr[entry].bg);
+        rq_col_mask[entry] <= own || row_meet || group_meet;
+        rq_row_mask[entry] <= own || row_meet || col_meet;
+      end
+      busy_banks <= eph_cmd_banks(row_choice.valid, row_choice.cmd, row_choice.bank) |
+          eph_cmd_banks(s3_row_live.valid, s3_row_live.cmd, s3_row_live.bank) |
+          eph_cmd_banks(dfi_row.valid, dfi_row.cmd, dfi_row.bank) |
+          eph_cmd_banks(col_choice.valid, CmdRd, col_choice.bank) |
+          eph_cmd_banks(s3_col_live.valid, CmdRd, s3_col_live.bank) |
+          eph_cmd_banks(dfi_col.valid, CmdRd, dfi_col.bank);
+      ref_busy <= eph_is_refresh(row_choice.valid, row_choice.cmd) ||
+          eph_is_refresh(s3_row_live.valid, s3_row_live.cmd) ||
+          eph_is_refresh(dfi_row.valid, dfi_row.cmd);
+      any_busy <= row_choice.valid || s3_row_live.valid || dfi_row.valid || col_choice.valid ||
+          s3_col_live.valid || dfi_col.valid;
+    end
+  end
+
+endmodule

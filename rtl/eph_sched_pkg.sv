@@ -1,0 +1,101 @@
+// types and bounds shared by the scheduler's units
+package eph_sched_pkg;
+  import eph_pkg::*;
+
+  // cycles without a column command of the current mode before exit W4 or R5
+  localparam int ModeIdleCycles = 16;
+  // bounds checked by the scheduler's assertions
+  localparam int IdleBound = ModeIdleCycles + 8;
+  localparam int UrgentBound = 8;
+
+  localparam int EntryBits = 6;
+
+  // row command classes, highest first
+  localparam logic [1:0] ClassOther = 2'd0;
+  localparam logic [1:0] ClassCurrent = 2'd1;
+  localparam logic [1:0] ClassReserved = 2'd2;
+  localparam logic [1:0] ClassUrgent = 2'd3;
+
+  // where a row command comes from
+  typedef enum logic [1:0] {
+    SrcQueue = 2'd0,
+    SrcRefresh = 2'd1,
+    SrcPower = 2'd2
+  } eph_row_src_e;
+
+  // mode exits, for the counters and the tests
+  typedef enum logic [3:0] {
+    ExitNone = 4'd0,
+    ExitW1 = 4'd1,
+    ExitW2 = 4'd2,
+    ExitW3 = 4'd3,
+    ExitW4 = 4'd4,
+    ExitR1 = 4'd5,
+    ExitR2 = 4'd6,
+    ExitR3 = 4'd7,
+    ExitR4 = 4'd8,
+    ExitR5 = 4'd9,
+    ExitW5 = 4'd10
+  } eph_mode_exit_e;
+
+  // a column command on its way to the DFI
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic urgent;
+    logic [EntryBits-1:0] entry;
+    logic [BankBits-1:0] bank;
+    logic [RowBits-1:0] row;
+    logic [ColBits-1:0] col;
+  } eph_col_pick_t;
+
+  // a row command on its way to the DFI
+  typedef struct packed {
+    logic valid;
+    eph_row_src_e src;
+    logic [1:0] cls;
+    logic write;
+    eph_cmd_e cmd;
+    logic [BankBits-1:0] bank;
+    logic [RowBits-1:0] row;
+  } eph_row_pick_t;
+
+  // banks a command changes or occupies: one, the four of an index, or all
+  function automatic logic [NumBanks-1:0] eph_cmd_banks(input logic valid, input eph_cmd_e cmd,
+                                                        input logic [BankBits-1:0] bank);
+    logic [NumBanks-1:0] banks;
+    banks = '0;
+    if (valid) begin
+      unique case (cmd)
+        CmdAct, CmdPre, CmdRd, CmdWr: banks[bank] = 1'b1;
+        CmdRefsb: banks[bank[BankBits-1:BankGroupBits]*BankGroups+:BankGroups] = '1;
+        default: banks = '1;
+      endcase
+    end
+    return banks;
+  endfunction
+
+  // whether a command to bank `bank` meets a command `cmd` to `other`
+  function automatic logic eph_cmd_meets(input logic [BankBits-1:0] bank, input logic valid,
+                                         input eph_cmd_e cmd, input logic [BankBits-1:0] other);
+    logic meets;
+    meets = 1'b0;
+    if (valid) begin
+      unique case (cmd)
+        CmdAct, CmdPre, CmdRd, CmdWr: meets = bank == other;
+        CmdRefsb: meets = bank[BankBits-1:BankGroupBits] == other[BankBits-1:BankGroupBits];
+        default: meets = 1'b1;
+      endcase
+    end
+    return meets;
+  endfunction
+
+  function automatic logic eph_is_refresh(input logic valid, input eph_cmd_e cmd);
+    return valid && cmd inside {CmdRefsb, CmdRefab};
+  endfunction
+
+  function automatic logic eph_is_power(input eph_cmd_e cmd);
+    return cmd inside {CmdPde, CmdPdx, CmdSre, CmdSrx};
+  endfunction
+
+endpackage
