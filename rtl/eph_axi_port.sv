@@ -57,8 +57,26 @@ module eph_axi_port
     input logic [LineBits-1:0] ret_read_data,
 
     output logic latency_valid,
-    output logic [15:0] latency_cycles
+    output logic [15:0] latency_cycles,
+
+    // no burst between its address handshake and its last response
+    output logic idle
 );
+
+  localparam int FlightWidth = $clog2(CFG.axi_max_reads + CFG.axi_max_writes + 1);
+
+  logic [FlightWidth-1:0] in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + FlightWidth'(awvalid && awready) + FlightWidth'(arvalid && arready) -
+          FlightWidth'(bvalid && bready) - FlightWidth'(rvalid && rready && rlast);
+    end
+  end
+
+  assign idle = in_flight == '0;
 
   eph_axi_write #(
       .CFG(CFG),
