@@ -12,8 +12,17 @@ module eph_refresh
     input eph_policy_t policy,
     input logic enable,
     input logic capturing,
-    input logic [BanksPerGroup-1:0] index_busy,
+    input logic [BanksPerGroup-1:0] capture_index_busy,
+    input logic [BankIndexBits-1:0] capture_next_index,
     input logic queues_empty,
+
+    // power states
+    input  logic power_hold,
+    input  logic pay_only,
+    input  logic self_refresh,
+    output logic owed,
+    output logic settled,
+    output logic at_limit,
 
     // request to the scheduler
     output logic ref_valid,
@@ -25,6 +34,10 @@ module eph_refresh
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [BanksPerGroup-1:0] ref_pending_index,
     output logic [BanksPerGroup-1:0] ref_urgent_index,
+    // the scheduler's own command slots, seen only by the assertions
+    /* verilator lint_off UNUSEDSIGNAL */
+    input eph_dfi_cmd_t [DfiPhases-1:0] sched_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [7:0] max_postpone
 );
@@ -34,7 +47,7 @@ module eph_refresh
   localparam int ClockWidth = 17;
   localparam logic signed [DebtWidth-1:0] DebtMax = 8'sd127;
 
-  // only the refresh fields are used here; the power states are not built
+  // only the refresh fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
   eph_timing_t timing_unused;
   eph_policy_t policy_unused;
@@ -49,7 +62,10 @@ module eph_refresh
   logic signed [DebtWidth-1:0] limit;
   logic [Indices-1:0] round_done;
   logic [Indices-1:0] round_after;
-  logic [Indices-1:0] busy_q;
+  logic [Indices-1:0] capture_busy_q;
+  logic [BankIndexBits-1:0] next_q;
+  logic [BankIndexBits-1:0] next_last;
+  logic [Indices-1:0] left_q;
   logic empty_q;
   logic capturing_q;
 
@@ -58,16 +74,18 @@ module eph_refresh
   logic paid;
   logic subbank_mode;
   logic use_subbank;
-  logic at_limit;
   logic may_pull_in;
-  logic owed;
   logic idle;
   logic round_open;
+  logic [Indices-1:0] avoid_mask;
   logic [Indices-1:0] free_mask;
+  logic [Indices-1:0] left_free;
+  logic [Indices-1:0] ahead_free;
   logic [Indices-1:0] pick_mask;
   logic [BankIndexBits-1:0] pick_index;
   logic pick_found;
   logic request;
+  logic raise;
   eph_ref_req_t request_next;
 
   function automatic logic [Indices-1:0] index_mask(input logic all,
@@ -78,27 +96,43 @@ module eph_refresh
     return all ? '1 : mask;
   endfunction
 
-  // queue state is one cycle old here, which only steers the index choice
+  // capture state is one cycle old here, which only steers the index choice
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q <= '0;
+      capture_busy_q <= '0;
+      next_q <= '0;
+      next_last <= '0;
       empty_q <= 1'b0;
       capturing_q <= 1'b0;
     end else begin
-      busy_q <= index_busy;
+      capture_busy_q <= capture_index_busy;
+      next_q <= capture_next_index;
+      next_last <= next_q;
       empty_q <= queues_empty;
       capturing_q <= capturing;
     end
   end
 
+  // indices capture has left and that still wait for their refresh of this round
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_q <= '0;
+    end else if (!enable || self_refresh || !capturing_q) begin
+      left_q <= '0;
+    end else begin
+      left_q <= (left_q | ((next_q != next_last) ? index_mask(1'b0, next_last) : '0)) &
+          ~(done_match ? done_mask : '0) & ~index_mask(1'b0, next_q);
+    end
+  end
+
   // tREFI in DRAM clocks, four per cycle
   assign clocks_next = interval_clocks + ClockWidth'(DfiPhases);
-  assign tick = enable && (clocks_next >= ClockWidth'(timing.trefi));
+  assign tick = enable && !self_refresh && (clocks_next >= ClockWidth'(timing.trefi));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interval_clocks <= '0;
-    end else if (!enable) begin
+    end else if (!enable || self_refresh) begin
       interval_clocks <= '0;
     end else if (tick) begin
       interval_clocks <= clocks_next - ClockWidth'(timing.trefi);
@@ -120,7 +154,7 @@ module eph_refresh
       debt <= '0;
       round_done <= '0;
       max_postpone <= '0;
-    end else if (!enable) begin
+    end else if (!enable || self_refresh) begin
       debt <= '0;
       round_done <= '0;
     end else begin
@@ -148,12 +182,26 @@ module eph_refresh
   assign idle = empty_q && !capturing_q;
   assign round_open = round_done != '0;
   assign use_subbank = subbank_mode && (round_open || capturing_q);
-  assign free_mask = ~round_done & ~busy_q;
 
-  // Idle indices first, and the busy ones too once a refresh is owed. Capture stays in one
-  // index for longer than tREFI, and waiting for the limit would force an urgent refresh in the
-  // middle of its writes instead of letting the scheduler place it between hits.
-  assign pick_mask = (free_mask != '0) ? free_mask : ((at_limit || owed) ? ~round_done : '0);
+  // Host reads do not steer the choice. Capture's queued writes and the index it writes next are
+  // avoided, the index it has just left goes first, and the one after its current index next,
+  // so that index is refreshed before capture gets there.
+  assign avoid_mask = capture_busy_q | (capturing_q ? index_mask(1'b0, next_q) : '0);
+  assign free_mask = ~round_done & ~avoid_mask;
+  assign left_free = free_mask & left_q;
+  assign ahead_free = free_mask & index_mask(1'b0, next_q + 1'b1);
+
+  always_comb begin
+    if (left_free != '0) begin
+      pick_mask = left_free;
+    end else if (ahead_free != '0) begin
+      pick_mask = ahead_free;
+    end else if (free_mask != '0) begin
+      pick_mask = free_mask;
+    end else begin
+      pick_mask = at_limit ? ~round_done : '0;
+    end
+  end
 
   always_comb begin
     pick_index = '0;
@@ -166,17 +214,21 @@ module eph_refresh
     end
   end
 
+  // before self-refresh only owed rounds and the open round are paid, with no pull-in
   always_comb begin
     request = 1'b0;
     request_next = '{all: 1'b0, index: pick_index, urgent: at_limit};
     if (use_subbank) begin
-      request = pick_found && (round_open || may_pull_in || at_limit);
+      request = pick_found && (round_open || owed || (may_pull_in && !pay_only));
     end else begin
       request_next.all = 1'b1;
       request_next.index = '0;
-      request = at_limit || (idle && may_pull_in);
+      request = at_limit || (idle && (pay_only ? owed : may_pull_in));
     end
   end
+
+  assign raise = enable && request && !ref_valid && !power_hold && !self_refresh;
+  assign settled = (debt <= 0) && !round_open && !ref_valid && !raise;
 
   // The request is held until its echo; only the urgent bit may rise meanwhile.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,7 +241,7 @@ module eph_refresh
       end else if (at_limit) begin
         ref_req.urgent <= 1'b1;
       end
-    end else if (enable && request) begin
+    end else if (raise) begin
       ref_valid <= 1'b1;
       ref_req   <= request_next;
     end
@@ -236,6 +288,26 @@ module eph_refresh
   ) |-> ref_req.urgent);
   eph_refresh_none_before_enable :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> debt == '0 && !$rose(ref_valid));
+  eph_refresh_none_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(ref_valid) |-> $past(!power_hold && !self_refresh));
+  eph_refresh_stopped_in_self_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      self_refresh |=> debt == '0 && round_done == '0 && interval_clocks == '0);
+
+  // the ACT on the DFI was placed a cycle earlier, against the request flags of that cycle
+  function automatic logic act_to(input eph_dfi_cmd_t [DfiPhases-1:0] slots,
+                                  input logic [Indices-1:0] indices);
+    logic hit;
+    hit = 1'b0;
+    for (int phase = 0; phase < DfiPhases; phase++) begin
+      hit |= (slots[phase].cmd == CmdAct) && indices[slots[phase].bank];
+    end
+    return hit;
+  endfunction
+
+  eph_refresh_no_act_while_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) !act_to(sched_cmd, $past(ref_pending_index)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
