@@ -22,6 +22,17 @@ module eph_init_seq
     output logic done,
     output logic phy_ready,
     output eph_dfi_cmd_t [DfiPhases-1:0] cmd,
+    output logic init_active,
+
+    // bank changes played from the table, and the timer flush after it
+    output logic init_evt_valid,
+    output eph_bank_evt_t init_evt,
+    output logic init_flush,
+
+    // power states
+    input  logic power_active,
+    output logic update_busy,
+    output logic ctrl_due,
 
     // quiesce
     output logic sched_hold,
@@ -43,6 +54,9 @@ module eph_init_seq
   localparam int RowIndexWidth = $clog2(Rows + 2);
   localparam int RowSlots = 2 ** RowIndexWidth;
   localparam int OffsetWidth = 17;
+  localparam int EventDepth = 4;
+  localparam int EventCountWidth = $clog2(EventDepth + 1);
+  localparam int EventPtrWidth = $clog2(EventDepth);
 
   typedef struct packed {
     logic [15:0] delay;
@@ -86,6 +100,20 @@ module eph_init_seq
   logic update_hold;
   logic init_complete_seen;
 
+  logic start_pending;
+  logic launch;
+  logic paused;
+  logic init_quiet;
+  logic flush_pending;
+
+  eph_bank_evt_t events_q[EventDepth];
+  logic [EventPtrWidth-1:0] event_head;
+  logic [EventCountWidth-1:0] event_count;
+  logic [EventCountWidth-1:0] event_space;
+  logic [DfiPhases-1:0] carries_event;
+  logic [DfiPhases-1:0][EventCountWidth-1:0] events_before;
+  eph_bank_evt_t [DfiPhases-1:0] upcoming_event;
+
   // A wait of zero is played as one clock, since two entries cannot share a slot.
   function automatic logic [OffsetWidth-1:0] spacing(input logic [15:0] delay);
     return (delay == '0) ? OffsetWidth'(1) : OffsetWidth'(delay);
@@ -127,12 +155,24 @@ module eph_init_seq
     end
   end
 
+  // A RUN_INIT accepted in power-down or self-refresh, or during an update, waits here
+  // until the bus is active and the update has ended.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_pending <= 1'b0;
+    end else begin
+      start_pending <= (start || start_pending) && !launch;
+    end
+  end
+
+  assign launch = (start || start_pending) && !active && power_active && !update_hold;
+
   // run setup
-  assign in_run = start || active;
+  assign in_run = launch || active;
   assign run_length = (32'(length) > Depth) ? 7'(Depth) : length;
-  assign run_remaining = start ? run_length : remaining;
-  assign run_offset = start ? '0 : offset;
-  assign run_position = start ? '0 : position;
+  assign run_remaining = launch ? run_length : remaining;
+  assign run_offset = launch ? '0 : offset;
+  assign run_position = launch ? '0 : position;
 
   // entries due in the cycle being prepared, up to one per slot
   always_comb begin
@@ -142,17 +182,38 @@ module eph_init_seq
     end
   end
 
+  // bank commands of the upcoming entries, as the scheduler's bank table takes them
+  always_comb begin
+    for (int k = 0; k < DfiPhases; k++) begin
+      carries_event[k] = upcoming[k].cmd inside {CmdAct, CmdPre, CmdPreab, CmdRefab};
+      upcoming_event[k] = '{
+          act: upcoming[k].cmd == CmdAct,
+          all: upcoming[k].cmd inside {CmdPreab, CmdRefab},
+          bank: eph_bank_id(upcoming[k].bg, upcoming[k].bank),
+          row: upcoming[k].addr[RowBits-1:0]
+      };
+    end
+  end
+
+  assign event_space = EventCountWidth'(EventDepth) - event_count;
+
+  // An update holds the next entry once the current wait has passed. An entry whose bank event
+  // finds the event FIFO full waits too, which only lengthens a wait.
   always_comb begin
     fire = '0;
     slot = '0;
+    events_before = '0;
     for (int k = 0; k < DfiPhases; k++) begin
       if (k == 0) begin
         slot[k] = (run_offset < OffsetWidth'(DfiPhases)) ? 4'(run_offset) : 4'(DfiPhases);
-        fire[k] = in_run && (run_remaining != '0) && (slot[k] < 4'(DfiPhases));
+        fire[k] = in_run && !update_hold && (run_remaining != '0) && (slot[k] < 4'(DfiPhases)) &&
+            (!carries_event[k] || (event_space != '0));
       end else begin
         slot[k] = slot[k-1] + ((spacing(upcoming[k-1].delay) < OffsetWidth'(DfiPhases)) ?
                                4'(spacing(upcoming[k-1].delay)) : 4'(DfiPhases));
-        fire[k] = fire[k-1] && (32'(run_remaining) > k) && (slot[k] < 4'(DfiPhases));
+        events_before[k] = events_before[k-1] + EventCountWidth'(carries_event[k-1]);
+        fire[k] = fire[k-1] && (32'(run_remaining) > k) && (slot[k] < 4'(DfiPhases)) &&
+            (!carries_event[k] || (events_before[k] < event_space));
       end
       end_offset[k] = OffsetWidth'(slot[k]) + spacing(upcoming[k].delay);
     end
@@ -246,14 +307,62 @@ module eph_init_seq
       cmd  <= '0;
       busy <= 1'b0;
       done <= 1'b0;
+      paused <= 1'b0;
     end else begin
       cmd  <= cmd_next;
       busy <= in_run;
       if (busy && !in_run) begin
         done <= 1'b1;
       end
+      paused <= in_run && update_hold && (fired == '0) && (offset_next == '0);
     end
   end
+
+  // a paused table has its last command behind it and its wait passed
+  assign init_quiet = !busy || paused;
+
+  // bank event FIFO, up to one push per slot and one pop per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_head  <= '0;
+      event_count <= '0;
+    end else begin
+      event_head  <= event_head + EventPtrWidth'(event_count != '0);
+      event_count <= event_count - EventCountWidth'(event_count != '0) +
+          ((fired == '0) ? '0 : (events_before[last_fired] + EventCountWidth'(carries_event[last_fired])));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < DfiPhases; k++) begin
+      if (fire[k] && carries_event[k]) begin
+        events_q[EventPtrWidth'(event_head + EventPtrWidth'(event_count) + EventPtrWidth'(events_before[k]))] <=
+            upcoming_event[k];
+      end
+    end
+  end
+
+  assign init_evt_valid = event_count != '0;
+  assign init_evt = events_q[event_head];
+
+  // the flush follows the last wait once every event has reached the scheduler
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pending <= 1'b0;
+      init_flush <= 1'b0;
+    end else begin
+      init_flush <= 1'b0;
+      if (busy && !in_run) begin
+        flush_pending <= 1'b1;
+      end else if (flush_pending && (event_count == '0)) begin
+        flush_pending <= 1'b0;
+        init_flush <= 1'b1;
+      end
+    end
+  end
+
+  assign init_active = start || start_pending || in_run || busy || flush_pending || init_flush ||
+      (event_count != '0);
 
   // DFI init handshake, once per reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,8 +381,10 @@ module eph_init_seq
       .clk(clk),
       .rst_n(rst_n),
       .policy(policy),
-      .init_busy(busy),
+      .init_active(init_active),
+      .init_quiet(init_quiet),
       .init_done(done),
+      .power_active(power_active),
       .hold(update_hold),
       .sched_quiet(sched_quiet),
       .data_quiet(data_quiet),
@@ -281,11 +392,14 @@ module eph_init_seq
       .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
       .dfi_phyupd_req(dfi_phyupd_req),
       .dfi_phyupd_ack(dfi_phyupd_ack),
-      .timeout_event(update_timeout_event)
+      .timeout_event(update_timeout_event),
+      .busy(update_busy),
+      .ctrl_due(ctrl_due)
   );
 
-  // start is a flop output, so raising the hold with it costs no timing
-  assign sched_hold = start || busy || update_hold;
+  // the hold stays on until the flush has reached the timing engine
+  assign sched_hold = launch || busy || flush_pending || init_flush || (event_count != '0) ||
+      update_hold;
 
 `ifndef SYNTHESIS
   // disable iff reads the reset as data; the flops still reset asynchronously
@@ -296,6 +410,18 @@ module eph_init_seq
       (cmd[3].cmd == CmdNop));
   eph_init_seq_no_restart :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !active && !busy);
+  eph_init_seq_launch_active :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> power_active && !update_hold);
+  eph_init_seq_events_held :
+  assert property (@(posedge clk) disable iff (!rst_n) init_evt_valid |-> sched_hold);
+  eph_init_seq_no_event_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) event_count <= EventCountWidth'(EventDepth));
+  eph_init_seq_flush_after_events :
+  assert property (@(posedge clk) disable iff (!rst_n) init_flush |-> !init_evt_valid && !busy);
+  eph_init_seq_paused_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      paused |-> (cmd[0].cmd == CmdNop) && (cmd[1].cmd == CmdNop) && (cmd[2].cmd == CmdNop) &&
+      (cmd[3].cmd == CmdNop));
   eph_init_seq_done_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> done);
   eph_init_seq_no_write_while_busy :

@@ -5,9 +5,11 @@ module eph_phy_update
     input logic rst_n,
     input eph_policy_t policy,
 
-    // init player
-    input logic init_busy,
+    // init player and power states
+    input logic init_active,
+    input logic init_quiet,
     input logic init_done,
+    input logic power_active,
 
     // quiesce
     output logic hold,
@@ -20,7 +22,9 @@ module eph_phy_update
     input  logic dfi_phyupd_req,
     output logic dfi_phyupd_ack,
 
-    output logic timeout_event
+    output logic timeout_event,
+    output logic busy,
+    output logic ctrl_due
 );
 
   localparam int TimerWidth = 13;
@@ -46,15 +50,18 @@ module eph_phy_update
   logic [TimerWidth-1:0] timer;
   logic timed_out;
   logic [15:0] interval_count;
-  logic ctrl_due;
   logic counting;
 
-  // The scheduler must have seen hold for a whole cycle before its quiet flag counts.
-  assign quiet = settled && sched_quiet && data_quiet && !init_busy;
+  // The scheduler must have seen hold for a whole cycle before its quiet flag counts. A table
+  // that plays counts as quiet once it has stopped after the current entry's wait.
+  assign quiet = settled && sched_quiet && data_quiet && init_quiet;
 
-  assign counting = (state == UpdIdle) && init_done && !init_busy &&
+  // A controller update due in power-down or self-refresh wakes the bus, and is requested
+  // only once the bus is active.
+  assign counting = (state == UpdIdle) && init_done && !init_active &&
       (policy.ctrlupd_interval != '0);
   assign ctrl_due = counting && (interval_count >= policy.ctrlupd_interval - 16'd1);
+  assign busy = hold || dfi_phyupd_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,7 +91,7 @@ module eph_phy_update
             hold <= 1'b1;
             timer <= TimerWidth'(1);
             timed_out <= 1'b0;
-          end else if (ctrl_due) begin
+          end else if (ctrl_due && power_active) begin
             state <= UpdCtrlWait;
             hold <= 1'b1;
             timer <= TimerWidth'(1);
@@ -92,6 +99,7 @@ module eph_phy_update
           end
         end
 
+        // under a playing table the limit counts from the end of the current entry's wait
         UpdPhyWait: begin
           if (!dfi_phyupd_req) begin
             state <= UpdIdle;
@@ -100,7 +108,9 @@ module eph_phy_update
             state <= UpdPhyAck;
             dfi_phyupd_ack <= 1'b1;
           end
-          if (!timed_out && (timer >= TimerWidth'(policy.phyupd_limit))) begin
+          if (!init_quiet) begin
+            timer <= TimerWidth'(1);
+          end else if (!timed_out && (timer >= TimerWidth'(policy.phyupd_limit))) begin
             timed_out <= 1'b1;
             timeout_event <= 1'b1;
           end
@@ -179,6 +189,12 @@ module eph_phy_update
   assert property (@(posedge clk) disable iff (!rst_n) dfi_ctrlupd_req |-> hold);
   eph_phy_update_one_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) !(dfi_phyupd_ack && dfi_ctrlupd_req));
+  eph_phy_update_ctrl_when_active :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      dfi_ctrlupd_req
+  ) |-> $past(
+      power_active
+  ));
   eph_phy_update_ack_until_req_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_phyupd_ack && dfi_phyupd_req |=> dfi_phyupd_ack);
