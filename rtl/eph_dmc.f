@@ -26,6 +26,7 @@ rtl/eph_sched_select.sv
 rtl/eph_sched_mode.sv
 rtl/eph_scheduler.sv
 rtl/eph_refresh.sv
+rtl/eph_power.sv
 rtl/eph_phy_update.sv
 rtl/eph_init_seq.sv
 rtl/eph_write_data_path.sv

@@ -205,21 +205,24 @@ module eph_dmc
   eph_ref_req_t ref_req;
   logic ref_done_valid;
   eph_ref_req_t ref_done;
+  // the refresh unit steers by capture's indices, so the scheduler's busy mask is not read
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [BanksPerGroup-1:0] index_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [BanksPerGroup-1:0] ref_pending_index;
   logic [BanksPerGroup-1:0] ref_urgent_index;
   logic queues_empty;
   logic [7:0] ref_max_postpone;
-  // not yet used: the refresh unit does not take capture's indices, and no power unit
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [BanksPerGroup-1:0] capture_index_busy;
   logic [BankIndexBits-1:0] capture_next_index;
   logic pwr_done;
+  // not yet used: the register block has no ports for the power status
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] power_state;
   logic pd_entry_event;
   logic sr_entry_event;
-  logic update_busy;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic update_busy;
   logic pwr_valid;
   eph_cmd_e pwr_cmd;
   logic pwr_hold;
@@ -229,6 +232,17 @@ module eph_dmc
   logic init_busy;
   logic phy_ready;
   logic update_timeout_event;
+
+  // power states
+  logic axi_idle;
+  logic power_active;
+  logic init_active;
+  logic ctrl_due;
+  logic refresh_owed;
+  logic refresh_settled;
+  logic refresh_at_limit;
+  logic refresh_pay_only;
+  logic self_refresh;
 
   eph_reset_sync u_reset_sync (
       .clk(clk),
@@ -404,7 +418,8 @@ module eph_dmc
       .ret_read_slot(ret_read_slot),
       .ret_read_data(ret_read_data),
       .latency_valid(latency_valid),
-      .latency_cycles(latency_cycles)
+      .latency_cycles(latency_cycles),
+      .idle(axi_idle)
   );
 
   // queues
@@ -544,19 +559,9 @@ module eph_dmc
       .evt(sched_evt)
   );
 
-  // not yet built: capture's busy indices, power states, init bank tracking
+  // not yet built: capture's busy indices
   assign capture_index_busy = '0;
   assign capture_next_index = '0;
-  assign pwr_valid = 1'b0;
-  assign pwr_cmd = CmdNop;
-  assign pwr_hold = 1'b0;
-  assign init_evt_valid = 1'b0;
-  assign init_evt = '0;
-  assign init_flush = 1'b0;
-  assign power_state = 2'd0;
-  assign pd_entry_event = 1'b0;
-  assign sr_entry_event = 1'b0;
-  assign update_busy = 1'b0;
 
   eph_refresh #(
       .CFG(CFG)
@@ -567,15 +572,52 @@ module eph_dmc
       .policy(policy),
       .enable(init_done && timing_loaded),
       .capturing(capture_en),
-      .index_busy(index_busy),
+      .capture_index_busy(capture_index_busy),
+      .capture_next_index(capture_next_index),
       .queues_empty(queues_empty),
+      .power_hold(pwr_hold),
+      .pay_only(refresh_pay_only),
+      .self_refresh(self_refresh),
+      .owed(refresh_owed),
+      .settled(refresh_settled),
+      .at_limit(refresh_at_limit),
       .ref_valid(ref_valid),
       .ref_req(ref_req),
       .ref_done_valid(ref_done_valid),
       .ref_done(ref_done),
       .ref_pending_index(ref_pending_index),
       .ref_urgent_index(ref_urgent_index),
+      .sched_cmd(sched_cmd),
       .max_postpone(ref_max_postpone)
+  );
+
+  eph_power u_power (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .timing(timing),
+      .policy(policy),
+      .capture_state(capture_state),
+      .init_done(init_done),
+      .init_active(init_active),
+      .queues_empty(queues_empty),
+      .axi_idle(axi_idle),
+      .data_quiet(data_quiet),
+      .update_busy(update_busy),
+      .ctrl_due(ctrl_due),
+      .refresh_owed(refresh_owed),
+      .refresh_settled(refresh_settled),
+      .refresh_at_limit(refresh_at_limit),
+      .refresh_pay_only(refresh_pay_only),
+      .self_refresh(self_refresh),
+      .pwr_valid(pwr_valid),
+      .pwr_cmd(pwr_cmd),
+      .pwr_hold(pwr_hold),
+      .pwr_done(pwr_done),
+      .sched_cmd(sched_cmd),
+      .active(power_active),
+      .power_state(power_state),
+      .pd_entry_event(pd_entry_event),
+      .sr_entry_event(sr_entry_event)
   );
 
   eph_init_seq #(
@@ -595,6 +637,13 @@ module eph_dmc
       .done(init_done),
       .phy_ready(phy_ready),
       .cmd(init_cmd),
+      .init_active(init_active),
+      .init_evt_valid(init_evt_valid),
+      .init_evt(init_evt),
+      .init_flush(init_flush),
+      .power_active(power_active),
+      .update_busy(update_busy),
+      .ctrl_due(ctrl_due),
       .sched_hold(sched_hold),
       .sched_quiet(sched_quiet),
       .data_quiet(data_quiet),
