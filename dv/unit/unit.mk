@@ -37,3 +37,18 @@ test-unit-scheduler: unit-scheduler
 	  || { tail -20 $(BUILD)/unit/scheduler/run.log; echo "tb_eph_scheduler: FAIL"; exit 1; }
 
 test-unit: test-unit-scheduler
+
+.PHONY: unit-power test-unit-power
+
+unit-power:
+	mkdir -p $(BUILD)/unit/power
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_power -f dv/unit/power/tb.f \
+	  -Mdir $(BUILD)/unit/power/obj -o ../tb_eph_power > $(BUILD)/unit/power/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/power/build.log; exit 1; }
+
+test-unit-power: unit-power
+	@$(BUILD)/unit/power/tb_eph_power > $(BUILD)/unit/power/run.log 2>&1 \
+	  && grep -q "^PASS" $(BUILD)/unit/power/run.log && echo "tb_eph_power: pass" \
+	  || { tail -20 $(BUILD)/unit/power/run.log; echo "tb_eph_power: FAIL"; exit 1; }
+
+test-unit: test-unit-power

@@ -1,0 +1,4 @@
+rtl/eph_pkg.sv
+rtl/eph_refresh.sv
+rtl/eph_power.sv
+dv/unit/power/tb_eph_power.sv

@@ -1,0 +1,464 @@
+`timescale 1ns / 1ps
+
+module tb_eph_power;
+  import eph_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #0.8335 clk = ~clk;
+
+  int unsigned seed = 1;
+  int errors = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  eph_timing_t timing;
+  eph_policy_t policy;
+
+  // idle terms
+  eph_cap_state_e capture_state;
+  logic init_done;
+  logic init_active;
+  logic queues_empty;
+  logic axi_idle;
+  logic data_quiet;
+  logic update_busy;
+  logic ctrl_due;
+
+  // refresh unit
+  logic refresh_enable;
+  logic capturing;
+  logic [BanksPerGroup-1:0] capture_index_busy;
+  logic [BankIndexBits-1:0] capture_next_index;
+  logic refresh_owed;
+  logic refresh_settled;
+  logic refresh_at_limit;
+  logic refresh_pay_only;
+  logic self_refresh;
+  logic ref_valid;
+  eph_ref_req_t ref_req;
+  logic ref_done_valid;
+  eph_ref_req_t ref_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BanksPerGroup-1:0] ref_pending_index;
+  logic [BanksPerGroup-1:0] ref_urgent_index;
+  logic [7:0] max_postpone;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // scheduler side
+  logic pwr_valid;
+  eph_cmd_e pwr_cmd;
+  logic pwr_hold;
+  logic pwr_done;
+  eph_dfi_cmd_t [DfiPhases-1:0] sched_cmd;
+  logic active;
+  logic [1:0] power_state;
+  logic pd_entry_event;
+  logic sr_entry_event;
+
+  eph_refresh u_refresh (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timing(timing),
+      .policy(policy),
+      .enable(refresh_enable),
+      .capturing(capturing),
+      .capture_index_busy(capture_index_busy),
+      .capture_next_index(capture_next_index),
+      .queues_empty(queues_empty),
+      .power_hold(pwr_hold),
+      .pay_only(refresh_pay_only),
+      .self_refresh(self_refresh),
+      .owed(refresh_owed),
+      .settled(refresh_settled),
+      .at_limit(refresh_at_limit),
+      .ref_valid(ref_valid),
+      .ref_req(ref_req),
+      .ref_done_valid(ref_done_valid),
+      .ref_done(ref_done),
+      .ref_pending_index(ref_pending_index),
+      .ref_urgent_index(ref_urgent_index),
+      .sched_cmd(sched_cmd),
+      .max_postpone(max_postpone)
+  );
+
+  eph_power u_power (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timing(timing),
+      .policy(policy),
+      .capture_state(capture_state),
+      .init_done(init_done),
+      .init_active(init_active),
+      .queues_empty(queues_empty),
+      .axi_idle(axi_idle),
+      .data_quiet(data_quiet),
+      .update_busy(update_busy),
+      .ctrl_due(ctrl_due),
+      .refresh_owed(refresh_owed),
+      .refresh_settled(refresh_settled),
+      .refresh_at_limit(refresh_at_limit),
+      .refresh_pay_only(refresh_pay_only),
+      .self_refresh(self_refresh),
+      .pwr_valid(pwr_valid),
+      .pwr_cmd(pwr_cmd),
+      .pwr_hold(pwr_hold),
+      .pwr_done(pwr_done),
+      .sched_cmd(sched_cmd),
+      .active(active),
+      .power_state(power_state),
+      .pd_entry_event(pd_entry_event),
+      .sr_entry_event(sr_entry_event)
+  );
+
+  // Scheduler stand-in: a power request goes out after a random delay, ahead of refresh, and
+  // refresh only while the hold is low. Like the scheduler, it places in one cycle and shows
+  // the command and its echo in the next.
+  int power_delay;
+  int gap;
+  bit ref_stall = 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_cmd <= '0;
+      pwr_done <= 1'b0;
+      ref_done_valid <= 1'b0;
+      ref_done <= '0;
+      power_delay <= 0;
+      gap <= 0;
+    end else begin
+      sched_cmd <= '0;
+      pwr_done <= 1'b0;
+      ref_done_valid <= 1'b0;
+      if (gap > 0) gap <= gap - 1;
+      if (!pwr_valid) power_delay <= 1 + $urandom_range(5);
+      else if (power_delay > 0) power_delay <= power_delay - 1;
+      if (gap == 0 && pwr_valid && power_delay == 0) begin
+        sched_cmd[$urandom_range(3)].cmd <= pwr_cmd;
+        pwr_done <= 1'b1;
+        gap <= 2;
+      end else if (gap == 0 && ref_valid && !pwr_hold && !ref_stall) begin
+        sched_cmd[0].cmd <= ref_req.all ? CmdRefab : CmdRefsb;
+        sched_cmd[0].bank <= ref_req.index;
+        ref_done_valid <= 1'b1;
+        ref_done <= ref_req;
+        gap <= 8;
+      end
+    end
+  end
+
+  // log of the commands the stand-in put out
+  typedef struct {
+    longint cycle;
+    eph_cmd_e cmd;
+    int index;
+  } issued_t;
+
+  issued_t issued[$];
+
+  always @(posedge clk) begin
+    for (int phase = 0; phase < DfiPhases; phase++) begin
+      if (sched_cmd[phase].cmd != CmdNop) begin
+        issued.push_back('{cycle: cycle, cmd: eph_cmd_e'(sched_cmd[phase].cmd),
+                           index: int'(sched_cmd[phase].bank)});
+      end
+    end
+  end
+
+  // the refresh account never passes the limit, and power events pulse with the commands
+  always @(posedge clk) begin
+    if (rst_n && refresh_enable && u_refresh.debt > $signed({4'd0, policy.refresh_limit}))
+      fail($sformatf("refresh debt %0d above the limit", u_refresh.debt));
+    if (pd_entry_event != (sched_cmd[0].cmd == CmdPde || sched_cmd[1].cmd == CmdPde ||
+                           sched_cmd[2].cmd == CmdPde || sched_cmd[3].cmd == CmdPde))
+      fail("pd_entry_event does not follow PDE");
+    if (sr_entry_event != (sched_cmd[0].cmd == CmdSre || sched_cmd[1].cmd == CmdSre ||
+                           sched_cmd[2].cmd == CmdSre || sched_cmd[3].cmd == CmdSre))
+      fail("sr_entry_event does not follow SRE");
+  end
+
+  function automatic void fail(input string what);
+    errors++;
+    $error("tb: cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void check(input bit condition, input string what);
+    if (!condition) fail(what);
+  endfunction
+
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // waits for a command from the stand-in, returning its cycle
+  task automatic wait_for(input eph_cmd_e cmd, input int limit, output longint at);
+    int start;
+    start = issued.size();
+    at = -1;
+    for (int waited = 0; waited < limit && at < 0; waited++) begin
+      @(posedge clk);
+      #0.1;
+      for (int i = start; i < issued.size(); i++) begin
+        if (issued[i].cmd == cmd) begin
+          at = issued[i].cycle;
+          break;
+        end
+      end
+    end
+    if (at < 0) fail($sformatf("no %s within %0d cycles", cmd.name(), limit));
+  endtask
+
+  function automatic int count_since(input longint from, input eph_cmd_e cmd);
+    int n = 0;
+    foreach (issued[i]) if (issued[i].cycle >= from && issued[i].cmd == cmd) n++;
+    return n;
+  endfunction
+
+  function automatic bit issued_between(input longint from, input longint to, input eph_cmd_e cmd);
+    foreach (issued[i])
+      if (issued[i].cycle > from && issued[i].cycle < to && issued[i].cmd == cmd) return 1;
+    return 0;
+  endfunction
+
+  task automatic make_idle();
+    capture_state = CapIdle;
+    init_active = 1'b0;
+    queues_empty = 1'b1;
+    axi_idle = 1'b1;
+    data_quiet = 1'b1;
+    update_busy = 1'b0;
+    ctrl_due = 1'b0;
+    capturing = 1'b0;
+    capture_index_busy = '0;
+  endtask
+
+  task automatic restart(input logic [15:0] idle_pd, input logic [15:0] idle_sr);
+    rst_n = 1'b0;
+    timing = EphTimingDdr5_4800;
+    timing.trefi = 16'd400;
+    policy = '0;
+    policy.refresh_limit = 4'd2;
+    policy.refsb_enable = 1'b1;
+    policy.idle_pd = idle_pd;
+    policy.idle_sr = idle_sr;
+    make_idle();
+    init_done = 1'b1;
+    refresh_enable = 1'b1;
+    capture_next_index = '0;
+    ref_stall = 0;
+    wait_cycles(4);
+    issued.delete();
+    rst_n = 1'b1;
+  endtask
+
+  // power-down after idle_pd, woken by the refresh limit and entered again after the pull-in
+  task automatic case_power_down_refresh();
+    longint pde;
+    longint pdx;
+    longint again;
+    restart(50, 0);
+    wait_for(CmdPde, 200, pde);
+    check(u_refresh.debt == -2, $sformatf("PDE with refresh debt %0d, expected -2", u_refresh.debt));
+    check(pde >= 50, $sformatf("PDE at cycle %0d, before idle_pd", pde));
+    wait_cycles(2);
+    check(power_state == 2'd1, $sformatf("power state %0d in power-down", power_state));
+    wait_for(CmdPdx, 600, pdx);
+    check(!issued_between(pde, pdx, CmdRefab), "refresh between PDE and PDX");
+    wait_for(CmdPde, 400, again);
+    check(count_since(pdx, CmdRefab) == 4,
+          $sformatf("%0d REFab between the refresh wake and power-down, expected 4",
+                    count_since(pdx, CmdRefab)));
+    check(issued[issued.size()-2].cmd == CmdRefab && again - issued[issued.size()-2].cycle < 12,
+          "power-down not entered again at once after the pull-in");
+    $display("power down: PDE %0d, PDX %0d on the limit, PDE again %0d", pde, pdx, again);
+  endtask
+
+  // an accepted AXI request wakes power-down, and the exit goes out first
+  task automatic case_power_down_wake();
+    longint pde;
+    longint pdx;
+    longint wake;
+    restart(50, 0);
+    wait_for(CmdPde, 200, pde);
+    wait_cycles(20);
+    axi_idle = 1'b0;
+    wake = cycle;
+    wait_for(CmdPdx, 20, pdx);
+    check(pdx - wake <= 10, $sformatf("PDX %0d cycles after the wake", pdx - wake));
+    wait_cycles(2);
+    check(power_state == 2'd0 && !pwr_hold, "bus not active after PDX");
+    check(!active, "active before tXP");
+    wait_cycles(8);
+    check(active, "not active after tXP");
+    wait_cycles(100);
+    check(count_since(pdx + 1, CmdPde) == 0, "power-down entered while the AXI port is busy");
+    axi_idle = 1'b1;
+    wait_for(CmdPde, 200, pde);
+    $display("power down wake: PDX %0d cycles after the request, PDE again at %0d", pdx - wake, pde);
+  endtask
+
+  // self-refresh from power-down at idle_sr, with the account frozen and restarted at SRX
+  task automatic case_self_refresh();
+    longint pde;
+    longint pdx;
+    longint sre;
+    longint srx;
+    longint wake;
+    restart(50, 300);
+    wait_for(CmdPde, 200, pde);
+    wait_for(CmdPdx, 300, pdx);
+    wait_for(CmdSre, 200, sre);
+    check(pdx >= 300, $sformatf("PDX for self-refresh at cycle %0d, before idle_sr", pdx));
+    check(!issued_between(pdx, sre, CmdPde), "PDE between PDX and SRE");
+    wait_cycles(2);
+    check(power_state == 2'd2, $sformatf("power state %0d in self-refresh", power_state));
+    for (int i = 0; i < 1500; i++) begin
+      @(posedge clk);
+      if (ref_valid || u_refresh.debt != 0) begin
+        fail("refresh account moved in self-refresh");
+        break;
+      end
+    end
+    init_active = 1'b1;
+    wake = cycle;
+    wait_for(CmdSrx, 20, srx);
+    check(srx - wake <= 10, $sformatf("SRX %0d cycles after the wake", srx - wake));
+    wait_cycles(1);
+    check(u_refresh.debt == 0 && u_refresh.round_done == '0 && u_refresh.interval_clocks <= 17'd8,
+          "refresh account not restarted at SRX");
+    wait_cycles(90);
+    check(!active, "active before tXS");
+    wait_cycles(20);
+    check(active, "not active after tXS");
+    init_active = 1'b0;
+    $display("self-refresh: PDE %0d, PDX %0d, SRE %0d, SRX %0d", pde, pdx, sre, srx);
+  endtask
+
+  // owed rounds are paid before SRE, and a request meanwhile cancels the entry
+  task automatic case_self_refresh_cancel();
+    longint sre;
+    restart(0, 100);
+    axi_idle = 1'b0;
+    ref_stall = 1;
+    wait_cycles(150);
+    axi_idle = 1'b1;
+    wait_cycles(105);
+    check(refresh_pay_only && refresh_owed, "not paying owed refresh before SRE");
+    check(power_state == 2'd3, "not entering self-refresh");
+    axi_idle = 1'b0;
+    wait_cycles(2);
+    check(power_state == 2'd0 && !pwr_valid, "request did not cancel the self-refresh entry");
+    ref_stall = 0;
+    wait_cycles(20);
+    axi_idle = 1'b1;
+    wait_for(CmdSre, 300, sre);
+    check(count_since(0, CmdSre) == 1, "more than one SRE");
+    $display("self-refresh cancel: SRE at cycle %0d", sre);
+  endtask
+
+  // a PHY update in power-down is served without an exit, and a wake waits for it
+  task automatic case_update_in_power_down();
+    longint pde;
+    longint pdx;
+    longint update_end;
+    restart(50, 0);
+    wait_for(CmdPde, 200, pde);
+    wait_cycles(10);
+    update_busy = 1'b1;
+    wait_cycles(20);
+    axi_idle = 1'b0;
+    wait_cycles(30);
+    check(power_state == 2'd1, "power-down left during a PHY update");
+    update_busy = 1'b0;
+    update_end = cycle;
+    wait_for(CmdPdx, 20, pdx);
+    check(pdx > update_end && pdx > pde, "PDX before the update ended");
+    axi_idle = 1'b1;
+    $display("update in power-down: PDX %0d cycles after the update", pdx - update_end);
+  endtask
+
+  // a controller update due wakes self-refresh
+  task automatic case_ctrl_update_wake();
+    longint sre;
+    longint srx;
+    restart(0, 60);
+    wait_for(CmdSre, 300, sre);
+    wait_cycles(30);
+    ctrl_due = 1'b1;
+    wait_for(CmdSrx, 20, srx);
+    wait_for_active(200);
+    ctrl_due = 1'b0;
+    $display("controller update wake: SRX %0d cycles after SRE", srx - sre);
+  endtask
+
+  task automatic wait_for_active(input int limit);
+    int waited = 0;
+    while (!active && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(active, "bus never active");
+  endtask
+
+  // zero fields disable their states
+  task automatic case_disabled();
+    restart(0, 0);
+    wait_cycles(2000);
+    check(issued.size() > 0 && count_since(0, CmdPde) == 0 && count_since(0, CmdSre) == 0,
+          "power command with both idle fields zero");
+    check(power_state == 2'd0, "power state not active with both idle fields zero");
+  endtask
+
+  // REFsb steering under capture: the index capture leaves goes first, the one after capture's
+  // index next, and capture's own index waits for the limit
+  task automatic case_capture_steering();
+    int order[$];
+    int start;
+    restart(0, 0);
+    capture_state = CapArmed;
+    capturing = 1'b1;
+    queues_empty = 1'b0;
+    capture_next_index = 2'd1;
+    capture_index_busy = 4'b0010;
+    start = issued.size();
+    wait_cycles(150);
+    for (int i = start; i < issued.size(); i++)
+      if (issued[i].cmd == CmdRefsb) order.push_back(issued[i].index);
+    check(order.size() == 3 && order[0] == 2, $sformatf("REFsb order %p before the dwell boundary",
+                                                        order));
+    foreach (order[i]) check(order[i] != 1, "REFsb to capture's index");
+    capture_next_index = 2'd2;
+    capture_index_busy = 4'b0110;
+    wait_cycles(20);
+    check(u_refresh.round_done == 4'b1101, "capture's old index refreshed while still busy");
+    start = issued.size();
+    capture_index_busy = 4'b0100;
+    wait_cycles(6);
+    check(issued.size() > start && issued[start].cmd == CmdRefsb && issued[start].index == 1,
+          "index capture left not refreshed at once");
+    check(u_refresh.round_done == '0 && u_refresh.debt <= 0, "round not closed at the boundary");
+    $display("capture steering: REFsb order %p then 1", order);
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    case_power_down_refresh();
+    case_power_down_wake();
+    case_self_refresh();
+    case_self_refresh_cancel();
+    case_update_in_power_down();
+    case_ctrl_update_wake();
+    case_disabled();
+    case_capture_steering();
+    if (errors == 0) $display("PASS tb_eph_power");
+    else $display("FAIL tb_eph_power: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #5ms;
+    $fatal(1, "tb: watchdog");
+  end
+
+endmodule
