@@ -235,6 +235,7 @@ module eph_dmc
 
   // power states
   logic axi_idle;
+  logic bus_idle;
   logic power_active;
   logic init_active;
   logic ctrl_due;
@@ -575,6 +576,7 @@ module eph_dmc
       .capture_index_busy(capture_index_busy),
       .capture_next_index(capture_next_index),
       .queues_empty(queues_empty),
+      .bus_idle(bus_idle),
       .power_hold(pwr_hold),
       .pay_only(refresh_pay_only),
       .self_refresh(self_refresh),
@@ -614,6 +616,7 @@ module eph_dmc
       .pwr_hold(pwr_hold),
       .pwr_done(pwr_done),
       .sched_cmd(sched_cmd),
+      .idle(bus_idle),
       .active(power_active),
       .power_state(power_state),
       .pd_entry_event(pd_entry_event),
@@ -625,6 +628,7 @@ module eph_dmc
   ) u_init_seq (
       .clk(clk),
       .rst_n(rst_n_sync),
+      .timing(timing),
       .policy(policy),
       .start(cmd_run_init),
       .length(init_length),

@@ -5,6 +5,10 @@ module eph_init_seq
 ) (
     input logic clk,
     input logic rst_n,
+    // only the refresh and write recovery spacings are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input eph_timing_t timing,
+    /* verilator lint_on UNUSEDSIGNAL */
     input eph_policy_t policy,
 
     // init table player
@@ -105,6 +109,7 @@ module eph_init_seq
   logic paused;
   logic init_quiet;
   logic flush_pending;
+  logic [OffsetWidth-1:0] quiesce;
 
   eph_bank_evt_t events_q[EventDepth];
   logic [EventPtrWidth-1:0] event_head;
@@ -112,6 +117,7 @@ module eph_init_seq
   logic [EventCountWidth-1:0] event_space;
   logic [DfiPhases-1:0] carries_event;
   logic [DfiPhases-1:0][EventCountWidth-1:0] events_before;
+  logic [EventCountWidth-1:0] events_fired;
   eph_bank_evt_t [DfiPhases-1:0] upcoming_event;
 
   // A wait of zero is played as one clock, since two entries cannot share a slot.
@@ -167,11 +173,16 @@ module eph_init_seq
 
   assign launch = (start || start_pending) && !active && power_active && !update_hold;
 
+  // The scheduler's last refresh or write may still be running at launch, so the first entry
+  // waits out both before it goes.
+  assign quiesce = OffsetWidth'(timing.trfc) + OffsetWidth'(timing.tcwl) + OffsetWidth'(8) +
+      OffsetWidth'(timing.twr);
+
   // run setup
   assign in_run = launch || active;
   assign run_length = (32'(length) > Depth) ? 7'(Depth) : length;
   assign run_remaining = launch ? run_length : remaining;
-  assign run_offset = launch ? '0 : offset;
+  assign run_offset = launch ? quiesce : offset;
   assign run_position = launch ? '0 : position;
 
   // entries due in the cycle being prepared, up to one per slot
@@ -195,7 +206,9 @@ module eph_init_seq
     end
   end
 
-  assign event_space = EventCountWidth'(EventDepth) - event_count;
+  // the pop of this cycle frees its slot for a push on the same edge
+  assign event_space = EventCountWidth'(EventDepth) - event_count +
+      EventCountWidth'(event_count != '0);
 
   // An update holds the next entry once the current wait has passed. An entry whose bank event
   // finds the event FIFO full waits too, which only lengthens a wait.
@@ -270,8 +283,8 @@ module eph_init_seq
 
   assign fetched = table_rows[fetch_row];
 
-  // The window holds rows 0 and 1 whenever the player is idle, so entry 0 can
-  // go out in the cycle after start without a table read on that path.
+  // The window holds rows 0 and 1 whenever the player is idle, so a launch
+  // needs no table read on that path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window <= '0;
@@ -322,21 +335,23 @@ module eph_init_seq
   assign init_quiet = !busy || paused;
 
   // bank event FIFO, up to one push per slot and one pop per cycle
+  assign events_fired = (fired == '0) ? '0 :
+      (events_before[last_fired] + EventCountWidth'(carries_event[last_fired]));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_head  <= '0;
       event_count <= '0;
     end else begin
       event_head  <= event_head + EventPtrWidth'(event_count != '0);
-      event_count <= event_count - EventCountWidth'(event_count != '0) +
-          ((fired == '0) ? '0 : (events_before[last_fired] + EventCountWidth'(carries_event[last_fired])));
+      event_count <= event_count - EventCountWidth'(event_count != '0) + events_fired;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < DfiPhases; k++) begin
       if (fire[k] && carries_event[k]) begin
-        events_q[EventPtrWidth'(event_head + EventPtrWidth'(event_count) + EventPtrWidth'(events_before[k]))] <=
+        events_q[event_head+EventPtrWidth'(event_count)+EventPtrWidth'(events_before[k])] <=
             upcoming_event[k];
       end
     end

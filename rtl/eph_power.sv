@@ -36,6 +36,7 @@ module eph_power
     input eph_dfi_cmd_t [DfiPhases-1:0] sched_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    output logic idle,
     output logic active,
     output logic [1:0] power_state,
     output logic pd_entry_event,
@@ -62,7 +63,6 @@ module eph_power
 
   logic capture_quiet;
   logic wanted;
-  logic idle;
   logic pd_enabled;
   logic sr_enabled;
   logic pd_due;

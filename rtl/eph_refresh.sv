@@ -17,6 +17,7 @@ module eph_refresh
     input logic queues_empty,
 
     // power states
+    input  logic bus_idle,
     input  logic power_hold,
     input  logic pay_only,
     input  logic self_refresh,
@@ -179,7 +180,8 @@ module eph_refresh
   assign at_limit = debt >= limit;
   assign may_pull_in = debt > -limit;
   assign owed = debt > 0;
-  assign idle = empty_q && !capturing_q;
+  // an accepted AXI request stops the pull-in before its queue entry shows
+  assign idle = empty_q && !capturing_q && bus_idle;
   assign round_open = round_done != '0;
   assign use_subbank = subbank_mode && (round_open || capturing_q);
 
@@ -307,7 +309,8 @@ module eph_refresh
   endfunction
 
   eph_refresh_no_act_while_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) !act_to(sched_cmd, $past(ref_pending_index)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !act_to(sched_cmd, $past(ref_pending_index)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
