@@ -40,15 +40,23 @@ test-unit: test-unit-scheduler
 
 .PHONY: unit-power test-unit-power
 
+# the power and refresh units together, and the init player with the update logic
+POWER_BENCHES := tb_eph_power tb_eph_init_seq
+
 unit-power:
 	mkdir -p $(BUILD)/unit/power
 	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_power -f dv/unit/power/tb.f \
 	  -Mdir $(BUILD)/unit/power/obj -o ../tb_eph_power > $(BUILD)/unit/power/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/unit/power/build.log; exit 1; }
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_init_seq -f dv/unit/power/tb_init_seq.f \
+	  -Mdir $(BUILD)/unit/power/init_obj -o ../tb_eph_init_seq > $(BUILD)/unit/power/init_build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/power/init_build.log; exit 1; }
 
 test-unit-power: unit-power
-	@$(BUILD)/unit/power/tb_eph_power > $(BUILD)/unit/power/run.log 2>&1 \
-	  && grep -q "^PASS" $(BUILD)/unit/power/run.log && echo "tb_eph_power: pass" \
-	  || { tail -20 $(BUILD)/unit/power/run.log; echo "tb_eph_power: FAIL"; exit 1; }
+	@for bench in $(POWER_BENCHES); do \
+	  $(BUILD)/unit/power/$$bench > $(BUILD)/unit/power/$$bench.log 2>&1 \
+	    && grep -q "^PASS" $(BUILD)/unit/power/$$bench.log && echo "$$bench: pass" \
+	    || { tail -20 $(BUILD)/unit/power/$$bench.log; echo "$$bench: FAIL"; exit 1; }; \
+	done
 
 test-unit: test-unit-power

@@ -33,6 +33,7 @@ module tb_eph_power;
   logic refresh_owed;
   logic refresh_settled;
   logic refresh_at_limit;
+  logic bus_idle;
   logic refresh_pay_only;
   logic self_refresh;
   logic ref_valid;
@@ -66,6 +67,7 @@ module tb_eph_power;
       .capture_index_busy(capture_index_busy),
       .capture_next_index(capture_next_index),
       .queues_empty(queues_empty),
+      .bus_idle(bus_idle),
       .power_hold(pwr_hold),
       .pay_only(refresh_pay_only),
       .self_refresh(self_refresh),
@@ -105,6 +107,7 @@ module tb_eph_power;
       .pwr_hold(pwr_hold),
       .pwr_done(pwr_done),
       .sched_cmd(sched_cmd),
+      .idle(bus_idle),
       .active(active),
       .power_state(power_state),
       .pd_entry_event(pd_entry_event),
@@ -177,18 +180,7 @@ module tb_eph_power;
       fail("sr_entry_event does not follow SRE");
   end
 
-  function automatic void fail(input string what);
-    errors++;
-    $error("tb: cycle %0d: %s", cycle, what);
-  endfunction
-
-  function automatic void check(input bit condition, input string what);
-    if (!condition) fail(what);
-  endfunction
-
-  task automatic wait_cycles(input int cycles);
-    repeat (cycles) @(posedge clk);
-  endtask
+`include "tb_common.svh"
 
   // waits for a command from the stand-in, returning its cycle
   task automatic wait_for(input eph_cmd_e cmd, input int limit, output longint at);
@@ -258,7 +250,8 @@ module tb_eph_power;
     longint again;
     restart(50, 0);
     wait_for(CmdPde, 200, pde);
-    check(u_refresh.debt == -2, $sformatf("PDE with refresh debt %0d, expected -2", u_refresh.debt));
+    check(u_refresh.debt == -2,
+          $sformatf("PDE with refresh debt %0d, expected -2", u_refresh.debt));
     check(pde >= 50, $sformatf("PDE at cycle %0d, before idle_pd", pde));
     wait_cycles(2);
     check(power_state == 2'd1, $sformatf("power state %0d in power-down", power_state));
@@ -294,7 +287,8 @@ module tb_eph_power;
     check(count_since(pdx + 1, CmdPde) == 0, "power-down entered while the AXI port is busy");
     axi_idle = 1'b1;
     wait_for(CmdPde, 200, pde);
-    $display("power down wake: PDX %0d cycles after the request, PDE again at %0d", pdx - wake, pde);
+    $display("power down wake: PDX %0d cycles after the request, PDE again at %0d", pdx - wake,
+             pde);
   endtask
 
   // self-refresh from power-down at idle_sr, with the account frozen and restarted at SRX

@@ -1,0 +1,13 @@
+  // checks and waits shared by the power unit testbenches; the module declares clk, cycle and errors
+  function automatic void fail(input string what);
+    errors++;
+    $error("tb: cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void check(input bit condition, input string what);
+    if (!condition) fail(what);
+  endfunction
+
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask

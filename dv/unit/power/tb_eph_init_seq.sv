@@ -1,0 +1,377 @@
+`timescale 1ns / 1ps
+
+module tb_eph_init_seq;
+  import eph_pkg::*;
+
+  localparam eph_cfg_t CFG = EphCfgDefault;
+
+  logic clk;
+  logic rst_n;
+  initial begin
+    clk = 1'b0;
+    forever #0.8335 clk = ~clk;
+  end
+
+  int errors = 0;
+  longint cycle;
+  always @(posedge clk or negedge rst_n) cycle <= rst_n ? cycle + 1 : 0;
+
+  eph_timing_t timing;
+  eph_policy_t policy;
+  logic start;
+  logic [6:0] length;
+  logic table_write_en;
+  logic [5:0] table_index;
+  logic [1:0] table_word;
+  logic [31:0] table_write_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] table_read_data;
+  logic phy_ready;
+  logic init_active;
+  logic update_timeout_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic busy;
+  logic done;
+  eph_dfi_cmd_t [DfiPhases-1:0] cmd;
+  logic init_evt_valid;
+  eph_bank_evt_t init_evt;
+  logic init_flush;
+  logic power_active;
+  logic update_busy;
+  logic ctrl_due;
+  logic sched_hold;
+  logic sched_quiet;
+  logic data_quiet;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic dfi_init_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic dfi_init_complete;
+  logic dfi_ctrlupd_req;
+  logic dfi_ctrlupd_ack;
+  logic dfi_phyupd_req;
+  logic dfi_phyupd_ack;
+
+  eph_init_seq #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timing(timing),
+      .policy(policy),
+      .start(start),
+      .length(length),
+      .table_write_en(table_write_en),
+      .table_index(table_index),
+      .table_word(table_word),
+      .table_write_data(table_write_data),
+      .table_read_data(table_read_data),
+      .busy(busy),
+      .done(done),
+      .phy_ready(phy_ready),
+      .cmd(cmd),
+      .init_active(init_active),
+      .init_evt_valid(init_evt_valid),
+      .init_evt(init_evt),
+      .init_flush(init_flush),
+      .power_active(power_active),
+      .update_busy(update_busy),
+      .ctrl_due(ctrl_due),
+      .sched_hold(sched_hold),
+      .sched_quiet(sched_quiet),
+      .data_quiet(data_quiet),
+      .dfi_init_start(dfi_init_start),
+      .dfi_init_complete(dfi_init_complete),
+      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+      .dfi_phyupd_req(dfi_phyupd_req),
+      .dfi_phyupd_ack(dfi_phyupd_ack),
+      .update_timeout_event(update_timeout_event)
+  );
+
+  // the scheduler is quiet a cycle after its hold, and the PHY acks controller updates at once
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_quiet <= 1'b0;
+      dfi_ctrlupd_ack <= 1'b0;
+    end else begin
+      sched_quiet <= sched_hold;
+      dfi_ctrlupd_ack <= dfi_ctrlupd_req;
+    end
+  end
+
+  typedef struct {
+    eph_cmd_e cmd;
+    int bg;
+    int bank;
+    int addr;
+    int wait_clocks;
+  } entry_t;
+
+  typedef struct {
+    longint clock;
+    eph_cmd_e cmd;
+    int bg;
+    int bank;
+    int addr;
+  } played_t;
+
+  entry_t table_entries[$];
+  played_t played[$];
+  eph_bank_evt_t events[$];
+  longint flush_cycle;
+  longint ack_cycle;
+  longint ack_drop_cycle;
+
+  // monitors: played commands, bank events one a cycle under the hold, DFI quiet under the ack
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int phase = 0; phase < DfiPhases; phase++) begin
+        if (cmd[phase].cmd != CmdNop) begin
+          played.push_back('{clock: 4 * cycle + longint'(phase), cmd: eph_cmd_e'(cmd[phase].cmd),
+                             bg: int'(cmd[phase].bg), bank: int'(cmd[phase].bank),
+                             addr: int'(cmd[phase].addr)});
+          if (dfi_phyupd_ack) fail("table command while the PHY update is acknowledged");
+        end
+      end
+      if (init_evt_valid) begin
+        events.push_back(init_evt);
+        if (!sched_hold) fail("bank event without the scheduler hold");
+      end
+      if (init_flush) begin
+        flush_cycle <= cycle;
+        if (!sched_hold) fail("flush without the scheduler hold");
+      end
+      if (dfi_phyupd_ack && ack_cycle < 0) ack_cycle <= cycle;
+      if (!dfi_phyupd_ack && ack_cycle >= 0 && ack_drop_cycle < 0) ack_drop_cycle <= cycle;
+    end
+  end
+
+`include "tb_common.svh"
+
+  // register-side inputs change at the falling edge, away from the sampling edge
+  task automatic write_word(input logic [5:0] index, input logic [1:0] word,
+                            input logic [31:0] data);
+    @(negedge clk);
+    table_write_en = 1'b1;
+    table_index = index;
+    table_word = word;
+    table_write_data = data;
+    @(negedge clk);
+    table_write_en = 1'b0;
+  endtask
+
+  task automatic load_table();
+    foreach (table_entries[i]) begin
+      write_word(6'(i), 2'd0, {22'd0, 2'(table_entries[i].bank), 1'b0, 3'(table_entries[i].bg),
+                        4'(table_entries[i].cmd)});
+      write_word(6'(i), 2'd1, 32'(table_entries[i].addr));
+      write_word(6'(i), 2'd2, 32'(table_entries[i].wait_clocks));
+    end
+    length = 7'(table_entries.size());
+    @(posedge clk);
+  endtask
+
+  task automatic add(input eph_cmd_e c, input int bg, input int bank, input int addr,
+                     input int wait_clocks);
+    table_entries.push_back('{cmd: c, bg: bg, bank: bank, addr: addr, wait_clocks: wait_clocks});
+  endtask
+
+  task automatic restart();
+    rst_n = 1'b0;
+    timing = EphTimingDdr5_4800;
+    policy = '0;
+    policy.phyupd_limit = 12'd512;
+    start = 1'b0;
+    length = '0;
+    table_write_en = 1'b0;
+    table_index = '0;
+    table_word = '0;
+    table_write_data = '0;
+    power_active = 1'b1;
+    data_quiet = 1'b1;
+    dfi_init_complete = 1'b1;
+    dfi_phyupd_req = 1'b0;
+    table_entries.delete();
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // plays the loaded table and checks entries, waits, events and the flush
+  task automatic play(input string name, input int stretch_allowed, input bit held = 0,
+                      input longint launch_after = 0);
+    longint launch;
+    longint last_end;
+    int expected_events;
+    played.delete();
+    events.delete();
+    flush_cycle = -1;
+    @(negedge clk);
+    start = 1'b1;
+    launch = cycle;
+    @(negedge clk);
+    start = 1'b0;
+    while (!(done && !busy && flush_cycle >= 0 && !sched_hold) && cycle - launch < 20000)
+      @(posedge clk);
+    check(flush_cycle >= 0, {name, ": no flush"});
+    check(played.size() == table_entries.size(),
+          $sformatf("%s: %0d of %0d entries played", name, played.size(), table_entries.size()));
+    if (played.size() != table_entries.size()) return;
+
+    // the first entry waits out a refresh and a write of the scheduler's
+    check(played[0].clock >= 4 * (launch + launch_after) +
+          longint'(timing.trfc) + longint'(timing.tcwl) + 8 + longint'(timing.twr),
+          $sformatf("%s: first entry %0d clocks after launch", name, played[0].clock - 4 * launch));
+    expected_events = 0;
+    foreach (table_entries[i]) begin
+      entry_t e = table_entries[i];
+      check(played[i].cmd == e.cmd && played[i].bg == e.bg && played[i].bank == e.bank &&
+            played[i].addr == e.addr, $sformatf("%s: entry %0d played as %s", name, i,
+                                               played[i].cmd.name()));
+      if (i > 0) begin
+        longint gap = played[i].clock - played[i-1].clock;
+        longint spacing = (table_entries[i-1].wait_clocks == 0) ? 1 :
+            longint'(table_entries[i-1].wait_clocks);
+        bit bank_change = table_entries[i-1].cmd inside {CmdAct, CmdPre, CmdPreab, CmdRefab};
+        longint stretch = bank_change ? longint'(stretch_allowed) : 0;
+        check(gap >= spacing && (held || gap <= spacing + stretch),
+              $sformatf("%s: entry %0d %0d clocks after the previous, wait %0d", name, i, gap,
+                        spacing));
+      end
+      if (e.cmd inside {CmdAct, CmdPre, CmdPreab, CmdRefab}) begin
+        eph_bank_evt_t want;
+        want = '{act: e.cmd == CmdAct, all: e.cmd inside {CmdPreab, CmdRefab},
+                 bank: eph_bank_id(3'(e.bg), 2'(e.bank)), row: 16'(e.addr)};
+        if (expected_events < events.size()) begin
+          eph_bank_evt_t seen = events[expected_events];
+          check(seen.act == want.act && seen.all == want.all &&
+                (want.all || seen.bank == want.bank) && (!want.act || seen.row == want.row),
+                $sformatf("%s: event %0d for entry %0d differs", name, expected_events, i));
+        end
+        expected_events++;
+      end
+    end
+    check(events.size() == expected_events,
+          $sformatf("%s: %0d bank events, %0d expected", name, events.size(), expected_events));
+    last_end = played[played.size()-1].clock + ((table_entries[$].wait_clocks == 0) ? 1 :
+                                                longint'(table_entries[$].wait_clocks));
+    check(4 * flush_cycle >= last_end, $sformatf("%s: flush before the last wait", name));
+    $display("%s: %0d entries, %0d events, flush %0d clocks after the last wait", name,
+             played.size(), events.size(), 4 * flush_cycle - last_end);
+  endtask
+
+  // a table of every bank command and a few others
+  task automatic case_events();
+    restart();
+    add(CmdPreab, 0, 0, 0, 39);
+    add(CmdRefab, 0, 0, 0, 384);
+    add(CmdMrw, 0, 0, 'h0824, 34);
+    add(CmdAct, 2, 1, 77, 8);
+    add(CmdAct, 5, 3, 1234, 0);
+    add(CmdMpc, 0, 0, 5, 3);
+    add(CmdPre, 5, 3, 0, 1);
+    add(CmdRefsb, 0, 2, 0, 4);
+    load_table();
+    play("bank commands", 0);
+    check(done, "INIT_DONE not set");
+  endtask
+
+  // bank changes two clocks apart fill the event FIFO, which may only stretch their waits
+  task automatic case_dense();
+    restart();
+    for (int b = 0; b < NumBanks; b++) add(CmdAct, b % BankGroups, b / BankGroups, 100 + b, 8);
+    for (int b = 0; b < NumBanks; b++) add(CmdPre, b % BankGroups, b / BankGroups, 0, 2);
+    load_table();
+    play("dense bank changes", 16);
+  endtask
+
+  // RUN_INIT without an active bus waits for it
+  task automatic case_wait_active();
+    restart();
+    add(CmdMpc, 0, 0, 5, 20);
+    add(CmdAct, 1, 1, 9, 40);
+    load_table();
+    power_active = 1'b0;
+    fork
+      play("launch after wake", 0, 0, 60);
+      begin
+        wait_cycles(60);
+        check(played.size() == 0 && !busy && init_active && !sched_hold,
+              "table launched before the bus was active");
+        power_active = 1'b1;
+      end
+    join
+  endtask
+
+  // a PHY update during the table is acknowledged after the current wait, and the table resumes
+  task automatic case_phy_update();
+    longint request;
+    int hold_entry;
+    restart();
+    for (int i = 0; i < 8; i++) add(CmdMrw, 0, 0, i, 200);
+    load_table();
+    ack_cycle = -1;
+    ack_drop_cycle = -1;
+    fork
+      play("PHY update mid-table", 0, 1);
+      begin
+        while (played.size() < 3) @(posedge clk);
+        wait_cycles(10);
+        @(negedge clk);
+        dfi_phyupd_req = 1'b1;
+        request = cycle;
+        #0.1;
+        check(update_busy, "update_busy low with the PHY request");
+        while (!dfi_phyupd_ack && cycle - request < 200) @(posedge clk);
+        hold_entry = played.size();
+        check(dfi_phyupd_ack, "no PHY update ack during the table");
+        wait_cycles(40);
+        check(played.size() == hold_entry, "table moved while the update was acknowledged");
+        @(negedge clk);
+        dfi_phyupd_req = 1'b0;
+      end
+    join
+    check(ack_cycle >= 0 && 4 * ack_cycle >= played[2].clock + 200,
+          "ack before the current entry's wait passed");
+    check(4 * ack_cycle <= played[2].clock + 200 + 16, "ack late after the wait passed");
+    check(played[3].clock > 4 * ack_drop_cycle, "table resumed before the update ended");
+    $display("PHY update: ack %0d clocks after the held entry's wait ended",
+             4 * ack_cycle - (played[2].clock + 200));
+  endtask
+
+  // a controller update due without an active bus waits for it
+  task automatic case_ctrl_update();
+    restart();
+    add(CmdMpc, 0, 0, 5, 4);
+    load_table();
+    play("table before the controller update", 0);
+    power_active = 1'b0;
+    policy.ctrlupd_interval = 16'd100;
+    wait_cycles(200);
+    check(ctrl_due && !dfi_ctrlupd_req && !update_busy,
+          "controller update requested without an active bus");
+    power_active = 1'b1;
+    for (int waited = 0; waited < 20 && !dfi_ctrlupd_req; waited++) @(posedge clk);
+    check(dfi_ctrlupd_req && update_busy, "controller update not requested once active");
+    policy.ctrlupd_interval = '0;
+    wait_cycles(20);
+    check(!update_busy, "controller update did not end");
+  endtask
+
+  initial begin
+    case_events();
+    case_dense();
+    case_wait_active();
+    case_phy_update();
+    case_ctrl_update();
+    if (errors == 0) $display("PASS tb_eph_init_seq");
+    else $display("FAIL tb_eph_init_seq: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2ms;
+    $fatal(1, "tb: watchdog");
+  end
+
+endmodule
