@@ -45,7 +45,7 @@ POWER_BENCHES := tb_eph_power tb_eph_init_seq
 
 unit-power:
 	mkdir -p $(BUILD)/unit/power
-	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_power -f dv/unit/power/tb.f \
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_power -f dv/unit/power/tb_power.f \
 	  -Mdir $(BUILD)/unit/power/obj -o ../tb_eph_power > $(BUILD)/unit/power/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/unit/power/build.log; exit 1; }
 	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_init_seq -f dv/unit/power/tb_init_seq.f \
