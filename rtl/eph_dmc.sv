@@ -244,6 +244,7 @@ module eph_dmc
   logic refresh_at_limit;
   logic refresh_pay_only;
   logic self_refresh;
+  logic write_low;
 
   eph_reset_sync u_reset_sync (
       .clk(clk),
@@ -563,6 +564,8 @@ module eph_dmc
       .evt(sched_evt)
   );
 
+  assign write_low = wq_count <= (WqIndexWidth + 1)'(policy.wm_low);
+
   eph_refresh #(
       .CFG(CFG)
   ) u_refresh (
@@ -575,6 +578,7 @@ module eph_dmc
       .capture_index_busy(capture_index_busy),
       .capture_next_index(capture_next_index),
       .queues_empty(queues_empty),
+      .write_low(write_low),
       .bus_idle(bus_idle),
       .power_hold(pwr_hold),
       .pay_only(refresh_pay_only),

@@ -15,6 +15,7 @@ module eph_refresh
     input logic [BanksPerGroup-1:0] capture_index_busy,
     input logic [BankIndexBits-1:0] capture_next_index,
     input logic queues_empty,
+    input logic write_low,
 
     // power states
     input  logic bus_idle,
@@ -69,6 +70,7 @@ module eph_refresh
   logic [Indices-1:0] left_q;
   logic empty_q;
   logic capturing_q;
+  logic write_low_q;
 
   logic done_match;
   logic [Indices-1:0] done_mask;
@@ -82,6 +84,8 @@ module eph_refresh
   logic [Indices-1:0] free_mask;
   logic [Indices-1:0] left_free;
   logic [Indices-1:0] ahead_free;
+  logic own_left;
+  logic take_own;
   logic [Indices-1:0] pick_mask;
   logic [BankIndexBits-1:0] pick_index;
   logic pick_found;
@@ -105,12 +109,14 @@ module eph_refresh
       next_last <= '0;
       empty_q <= 1'b0;
       capturing_q <= 1'b0;
+      write_low_q <= 1'b0;
     end else begin
       capture_busy_q <= capture_index_busy;
       next_q <= capture_next_index;
       next_last <= next_q;
       empty_q <= queues_empty;
       capturing_q <= capturing;
+      write_low_q <= write_low;
     end
   end
 
@@ -193,6 +199,12 @@ module eph_refresh
   assign left_free = free_mask & left_q;
   assign ahead_free = free_mask & index_mask(1'b0, next_q + 1'b1);
 
+  // An owed round that lacks only capture's own index would otherwise wait for the dwell
+  // boundary or the limit. Its REFsb is taken urgent while the write queue is down at wm_low,
+  // where the free entries cover the stall of capture writes.
+  assign own_left = capturing_q && (~round_done == index_mask(1'b0, next_q));
+  assign take_own = own_left && owed && write_low_q;
+
   always_comb begin
     if (left_free != '0) begin
       pick_mask = left_free;
@@ -201,7 +213,7 @@ module eph_refresh
     end else if (free_mask != '0) begin
       pick_mask = free_mask;
     end else begin
-      pick_mask = at_limit ? ~round_done : '0;
+      pick_mask = (at_limit || take_own) ? ~round_done : '0;
     end
   end
 
@@ -219,7 +231,7 @@ module eph_refresh
   // before self-refresh only owed rounds and the open round are paid, with no pull-in
   always_comb begin
     request = 1'b0;
-    request_next = '{all: 1'b0, index: pick_index, urgent: at_limit};
+    request_next = '{all: 1'b0, index: pick_index, urgent: at_limit || take_own};
     if (use_subbank) begin
       request = pick_found && (round_open || owed || (may_pull_in && !pay_only));
     end else begin
@@ -288,6 +300,10 @@ module eph_refresh
   ) && !$past(
       ref_done_valid
   ) |-> ref_req.urgent);
+  eph_refresh_own_index_at_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(ref_valid) && !ref_req.all && $past(capturing_q) && (ref_req.index == $past(next_q))
+      |-> ref_req.urgent && $past(at_limit || write_low_q));
   eph_refresh_none_before_enable :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> debt == '0 && !$rose(ref_valid));
   eph_refresh_none_while_held :
