@@ -58,31 +58,36 @@ module eph_power
 
   power_state_e state;
   logic sre_requested;
+  eph_cmd_e late_cmd;
   logic [CountWidth-1:0] idle_count;
   logic [ExitWidth-1:0] exit_wait;
 
   logic capture_quiet;
+  logic work;
   logic wanted;
+  logic withdraw;
   logic pd_enabled;
   logic sr_enabled;
   logic pd_due;
   logic sr_due;
   logic [ExitWidth-1:0] txp_cycles;
   logic [ExitWidth-1:0] txs_cycles;
+  eph_cmd_e placed_cmd;
 
-  // Every term but the update handshake wakes the bus. A PHY update is acknowledged in either
-  // state without an exit, so it only clears the idle count.
+  // Only work clears the idle count. A controller update due wakes the bus but keeps the count,
+  // so the state is entered again after it, and an update in progress only holds the count.
   assign capture_quiet = capture_state inside {CapIdle, CapDone};
-  assign wanted = !capture_quiet || !init_done || init_active || !queues_empty || !axi_idle ||
-      !data_quiet || ctrl_due;
+  assign work = !capture_quiet || !init_done || init_active || !queues_empty || !axi_idle ||
+      !data_quiet;
+  assign wanted = work || ctrl_due;
   assign idle = !wanted && !update_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_count <= '0;
-    end else if (!idle) begin
+    end else if (work) begin
       idle_count <= '0;
-    end else if (idle_count != '1) begin
+    end else if (idle && (idle_count != '1)) begin
       idle_count <= idle_count + 1'b1;
     end
   end
@@ -97,13 +102,21 @@ module eph_power
   assign txp_cycles = ExitWidth'((11'(timing.txp) + 11'd6) >> 2);
   assign txs_cycles = ExitWidth'((11'(timing.txs) + 11'd6) >> 2);
 
+  // An entry request is withdrawn when the block stops being idle before its command is placed.
+  // The scheduler may have placed it in the cycle of the withdrawal, so a done in the next cycle
+  // still completes the entry and the exit follows.
+  assign withdraw = !pwr_done && (!idle || ((state == PwrPdEntry) ? !pd_enabled : !sr_enabled)) &&
+      ((state == PwrPdEntry) || ((state == PwrSrEntry) && sre_requested));
+
   // state machine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= PwrActive;
       sre_requested <= 1'b0;
+      late_cmd <= CmdNop;
       exit_wait <= '0;
     end else begin
+      late_cmd <= withdraw ? pwr_cmd : CmdNop;
       if (exit_wait != '0) begin
         exit_wait <= exit_wait - 1'b1;
       end
@@ -111,15 +124,24 @@ module eph_power
       unique case (state)
         PwrActive: begin
           sre_requested <= 1'b0;
-          if (sr_due) begin
+          if (pwr_done && (late_cmd == CmdPde)) begin
+            state <= PwrPowerDown;
+          end else if (pwr_done && (late_cmd == CmdSre)) begin
+            state <= PwrSelfRefresh;
+          end else if (sr_due) begin
             state <= PwrSrEntry;
           end else if (pd_due && refresh_settled) begin
             state <= PwrPdEntry;
           end
         end
 
+        // work or an update meanwhile returns to Active, and the kept count brings it back
         PwrPdEntry: begin
-          if (pwr_done) state <= PwrPowerDown;
+          if (pwr_done) begin
+            state <= PwrPowerDown;
+          end else if (!idle || !pd_enabled) begin
+            state <= PwrActive;
+          end
         end
 
         // an exit wanted during an update waits for the update to end
@@ -136,17 +158,16 @@ module eph_power
           end
         end
 
-        // owed rounds are paid with the bus active, and a request meanwhile cancels the entry
+        // owed rounds are paid with the bus active before SRE is requested
         PwrSrEntry: begin
-          if (!sre_requested) begin
-            if (!idle || !sr_enabled) begin
-              state <= PwrActive;
-            end else if (refresh_settled) begin
-              sre_requested <= 1'b1;
-            end
-          end else if (pwr_done) begin
+          if (sre_requested && pwr_done) begin
             state <= PwrSelfRefresh;
             sre_requested <= 1'b0;
+          end else if (!idle || !sr_enabled) begin
+            state <= PwrActive;
+            sre_requested <= 1'b0;
+          end else if (refresh_settled) begin
+            sre_requested <= 1'b1;
           end
         end
 
@@ -164,6 +185,7 @@ module eph_power
         default: begin
           state <= PwrActive;
           sre_requested <= 1'b0;
+          late_cmd <= CmdNop;
         end
       endcase
     end
@@ -193,13 +215,13 @@ module eph_power
         pwr_cmd = CmdSrx;
       end
       PwrPowerDown, PwrSelfRefresh: ;
-      default: pwr_hold = 1'b0;
+      default: pwr_hold = late_cmd != CmdNop;
     endcase
   end
 
   assign refresh_pay_only = (state == PwrSrEntry) && !sre_requested;
   assign self_refresh = state inside {PwrSelfRefresh, PwrSrExit};
-  assign active = (state == PwrActive) && (exit_wait == '0);
+  assign active = (state == PwrActive) && (exit_wait == '0) && (late_cmd == CmdNop);
 
   always_comb begin
     unique case (state)
@@ -210,8 +232,9 @@ module eph_power
     endcase
   end
 
-  assign pd_entry_event = pwr_done && (state == PwrPdEntry);
-  assign sr_entry_event = pwr_done && (state == PwrSrEntry);
+  assign placed_cmd = pwr_valid ? pwr_cmd : late_cmd;
+  assign pd_entry_event = pwr_done && (placed_cmd == CmdPde);
+  assign sr_entry_event = pwr_done && (placed_cmd == CmdSre);
 
 `ifndef SYNTHESIS
   // disable iff reads the reset as data; the flops still reset asynchronously
@@ -264,10 +287,34 @@ module eph_power
       $past(pwr_hold) |-> slots_hold_only(sched_cmd));
   eph_power_done_on_dfi :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pwr_done |-> pwr_valid && slots_have(sched_cmd, pwr_cmd));
+      pwr_done |-> (pwr_valid || (late_cmd != CmdNop)) && slots_have(sched_cmd, placed_cmd));
   eph_power_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pwr_valid && !pwr_done |=> pwr_valid && $stable(pwr_cmd));
+      pwr_valid && !pwr_done |=> (pwr_valid && $stable(pwr_cmd)) || (late_cmd == $past(pwr_cmd)));
+  eph_power_withdraw_entry_only :
+  assert property (@(posedge clk) disable iff (!rst_n) late_cmd inside {CmdNop, CmdPde, CmdSre});
+  eph_power_work_cancels_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state inside {PwrPdEntry, PwrSrEntry}) && work && !pwr_done |=> state == PwrActive);
+  // the count of the cycle before, kept here so that a reset cannot leave a stale sample
+  logic [CountWidth-1:0] count_before;
+  logic work_before;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_before <= '0;
+      work_before <= 1'b1;
+    end else begin
+      count_before <= idle_count;
+      work_before <= work;
+    end
+  end
+
+  eph_power_count_kept_in_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !work_before |-> idle_count >= count_before);
+  eph_power_no_exit_for_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state inside {PwrPowerDown, PwrSelfRefresh}) && update_busy |=> state == $past(state));
   eph_power_sre_paid :
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(pwr_valid && pwr_cmd == CmdSre) |-> $past(!refresh_owed && refresh_settled));
