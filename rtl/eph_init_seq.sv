@@ -61,6 +61,7 @@ module eph_init_seq
   localparam int EventDepth = 4;
   localparam int EventCountWidth = $clog2(EventDepth + 1);
   localparam int EventPtrWidth = $clog2(EventDepth);
+  localparam int DataWidth = 8;
 
   typedef struct packed {
     logic [15:0] delay;
@@ -110,6 +111,10 @@ module eph_init_seq
   logic init_quiet;
   logic flush_pending;
   logic [OffsetWidth-1:0] quiesce;
+  logic settling;
+  logic [DfiPhases-1:0][DataWidth-1:0] data_end;
+  logic [DataWidth-1:0] data_left;
+  logic [DataWidth-1:0] data_next;
 
   eph_bank_evt_t events_q[EventDepth];
   logic [EventPtrWidth-1:0] event_head;
@@ -173,10 +178,18 @@ module eph_init_seq
 
   assign launch = (start || start_pending) && !active && power_active && !update_hold;
 
-  // The scheduler's last refresh or write may still be running at launch, so the first entry
-  // waits out both before it goes.
+  // The scheduler's last refresh or write may still be running at launch. The first entry waits
+  // until the scheduler and the data path are quiet, as for an update, and then out both.
   assign quiesce = OffsetWidth'(timing.trfc) + OffsetWidth'(timing.tcwl) + OffsetWidth'(8) +
       OffsetWidth'(timing.twr);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settling <= 1'b0;
+    end else begin
+      settling <= launch || (settling && !(sched_quiet && data_quiet));
+    end
+  end
 
   // run setup
   assign in_run = launch || active;
@@ -219,7 +232,8 @@ module eph_init_seq
     for (int k = 0; k < DfiPhases; k++) begin
       if (k == 0) begin
         slot[k] = (run_offset < OffsetWidth'(DfiPhases)) ? 4'(run_offset) : 4'(DfiPhases);
-        fire[k] = in_run && !update_hold && (run_remaining != '0) && (slot[k] < 4'(DfiPhases)) &&
+        fire[k] = in_run && !settling && !update_hold && (run_remaining != '0) &&
+            (slot[k] < 4'(DfiPhases)) &&
             (!carries_event[k] || (event_space != '0));
       end else begin
         slot[k] = slot[k-1] + ((spacing(upcoming[k-1].delay) < OffsetWidth'(DfiPhases)) ?
@@ -243,12 +257,37 @@ module eph_init_seq
 
   always_comb begin
     offset_next = '0;
-    if (fired == '0) begin
+    if (launch || settling) begin
+      offset_next = run_offset;
+    end else if (fired == '0) begin
       if (run_offset > OffsetWidth'(DfiPhases)) begin
         offset_next = run_offset - OffsetWidth'(DfiPhases);
       end
     end else if (end_offset[last_fired] > OffsetWidth'(DfiPhases)) begin
       offset_next = end_offset[last_fired] - OffsetWidth'(DfiPhases);
+    end
+  end
+
+  // cycles, from the next one on, in which the data of a played entry may still be on the bus
+  always_comb begin
+    data_next = (data_left != '0) ? data_left - 1'b1 : '0;
+    for (int k = 0; k < DfiPhases; k++) begin
+      unique case (upcoming[k].cmd)
+        CmdRd, CmdMrr: data_end[k] = DataWidth'((10'(slot[k]) + 10'(timing.tcl) + 10'd11) >> 2);
+        CmdWr: data_end[k] = DataWidth'((10'(slot[k]) + 10'(timing.tcwl) + 10'd11) >> 2);
+        default: data_end[k] = '0;
+      endcase
+      if (fire[k] && (data_end[k] > data_next)) begin
+        data_next = data_end[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_left <= '0;
+    end else begin
+      data_left <= data_next;
     end
   end
 
@@ -327,11 +366,11 @@ module eph_init_seq
       if (busy && !in_run) begin
         done <= 1'b1;
       end
-      paused <= in_run && update_hold && (fired == '0) && (offset_next == '0);
+      paused <= in_run && update_hold && (fired == '0) && (data_next == '0);
     end
   end
 
-  // a paused table has its last command behind it and its wait passed
+  // A paused table has its last command and data behind it. Its wait goes on counting.
   assign init_quiet = !busy || paused;
 
   // bank event FIFO, up to one push per slot and one pop per cycle

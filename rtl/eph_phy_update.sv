@@ -51,16 +51,17 @@ module eph_phy_update
   logic timed_out;
   logic [15:0] interval_count;
   logic counting;
+  logic interval_due;
 
   // The scheduler must have seen hold for a whole cycle before its quiet flag counts. A table
-  // that plays counts as quiet once it has stopped after the current entry's wait.
+  // that plays counts as quiet once its last command and data are behind it.
   assign quiet = settled && sched_quiet && data_quiet && init_quiet;
 
-  // A controller update due in power-down or self-refresh wakes the bus, and is requested
-  // only once the bus is active.
-  assign counting = (state == UpdIdle) && init_done && !init_active &&
-      (policy.ctrlupd_interval != '0);
-  assign ctrl_due = counting && (interval_count >= policy.ctrlupd_interval - 16'd1);
+  // The interval runs on through a table, and an update that falls due there waits for its end.
+  // One due in power-down or self-refresh wakes the bus and is requested once it is active.
+  assign counting = (state == UpdIdle) && init_done && (policy.ctrlupd_interval != '0);
+  assign interval_due = counting && (interval_count >= policy.ctrlupd_interval - 16'd1);
+  assign ctrl_due = interval_due && !init_active;
   assign busy = hold || dfi_phyupd_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,7 +81,7 @@ module eph_phy_update
       if (timer != '1) begin
         timer <= timer + 1'b1;
       end
-      if (counting && !ctrl_due) begin
+      if (counting && !interval_due) begin
         interval_count <= interval_count + 16'd1;
       end
 
@@ -99,7 +100,6 @@ module eph_phy_update
           end
         end
 
-        // under a playing table the limit counts from the end of the current entry's wait
         UpdPhyWait: begin
           if (!dfi_phyupd_req) begin
             state <= UpdIdle;
@@ -108,9 +108,7 @@ module eph_phy_update
             state <= UpdPhyAck;
             dfi_phyupd_ack <= 1'b1;
           end
-          if (!init_quiet) begin
-            timer <= TimerWidth'(1);
-          end else if (!timed_out && (timer >= TimerWidth'(policy.phyupd_limit))) begin
+          if (!timed_out && (timer >= TimerWidth'(policy.phyupd_limit))) begin
             timed_out <= 1'b1;
             timeout_event <= 1'b1;
           end
@@ -195,6 +193,9 @@ module eph_phy_update
   ) |-> $past(
       power_active
   ));
+  eph_phy_update_ctrl_after_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == UpdCtrlWait) && $past(state == UpdIdle) |-> $past(!init_active));
   eph_phy_update_ack_until_req_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_phyupd_ack && dfi_phyupd_req |=> dfi_phyupd_ack);
