@@ -8,6 +8,8 @@
     if (!condition) fail(what);
   endfunction
 
+  // inputs set after the wait change just past the edge, so flops and assertions agree on them
   task automatic wait_cycles(input int cycles);
     repeat (cycles) @(posedge clk);
+    #0.1;
   endtask

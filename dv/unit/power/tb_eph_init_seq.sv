@@ -118,9 +118,12 @@ module tb_eph_init_seq;
   entry_t table_entries[$];
   played_t played[$];
   eph_bank_evt_t events[$];
+  bit ctrl_seen;
   longint flush_cycle;
-  longint ack_cycle;
-  longint ack_drop_cycle;
+  longint ack_rise[$];
+  longint ack_fall[$];
+  longint ctrl_rise[$];
+  int timeouts;
 
   // monitors: played commands, bank events one a cycle under the hold, DFI quiet under the ack
   always @(posedge clk) begin
@@ -141,8 +144,11 @@ module tb_eph_init_seq;
         flush_cycle <= cycle;
         if (!sched_hold) fail("flush without the scheduler hold");
       end
-      if (dfi_phyupd_ack && ack_cycle < 0) ack_cycle <= cycle;
-      if (!dfi_phyupd_ack && ack_cycle >= 0 && ack_drop_cycle < 0) ack_drop_cycle <= cycle;
+      if (dfi_phyupd_ack && ack_rise.size() == ack_fall.size()) ack_rise.push_back(cycle);
+      if (!dfi_phyupd_ack && ack_rise.size() > ack_fall.size()) ack_fall.push_back(cycle);
+      if (dfi_ctrlupd_req && !ctrl_seen) ctrl_rise.push_back(cycle);
+      ctrl_seen <= dfi_ctrlupd_req;
+      if (update_timeout_event) timeouts <= timeouts + 1;
     end
   end
 
@@ -303,40 +309,67 @@ module tb_eph_init_seq;
     join
   endtask
 
-  // a PHY update during the table is acknowledged after the current wait, and the table resumes
+  // requests a PHY update a few cycles after an entry has played and holds it acknowledged
+  task automatic phy_update_after(input int entry, input int delay, input int hold_cycles,
+                                  output longint request);
+    while (played.size() <= entry) @(posedge clk);
+    wait_cycles(delay);
+    @(negedge clk);
+    dfi_phyupd_req = 1'b1;
+    request = cycle;
+    #0.1;
+    check(update_busy, "update_busy low with the PHY request");
+    while (!dfi_phyupd_ack && cycle - request < 200) @(posedge clk);
+    check(dfi_phyupd_ack, "no PHY update ack during the table");
+    wait_cycles(hold_cycles);
+    @(negedge clk);
+    dfi_phyupd_req = 1'b0;
+  endtask
+
+  // A PHY update during the table is acknowledged once the current entry's command and data are
+  // done. The wait counts on meanwhile, and the next entry plays after the wait and the update.
   task automatic case_phy_update();
-    longint request;
-    int hold_entry;
+    longint short_request;
+    longint long_request;
+    longint data_end;
     restart();
-    for (int i = 0; i < 8; i++) add(CmdMrw, 0, 0, i, 200);
+    policy.phyupd_limit = 12'd24;
+    for (int i = 0; i < 10; i++) add((i == 5) ? CmdMrr : CmdMrw, 0, 0, i, 200);
     load_table();
-    ack_cycle = -1;
-    ack_drop_cycle = -1;
+    ack_rise.delete();
+    ack_fall.delete();
+    timeouts = 0;
     fork
-      play("PHY update mid-table", 0, 1);
+      play("PHY updates mid-table", 0, 1);
       begin
-        while (played.size() < 3) @(posedge clk);
-        wait_cycles(10);
-        @(negedge clk);
-        dfi_phyupd_req = 1'b1;
-        request = cycle;
-        #0.1;
-        check(update_busy, "update_busy low with the PHY request");
-        while (!dfi_phyupd_ack && cycle - request < 200) @(posedge clk);
-        hold_entry = played.size();
-        check(dfi_phyupd_ack, "no PHY update ack during the table");
-        wait_cycles(40);
-        check(played.size() == hold_entry, "table moved while the update was acknowledged");
-        @(negedge clk);
-        dfi_phyupd_req = 1'b0;
+        phy_update_after(2, 10, 20, short_request);
+        phy_update_after(5, 1, 80, long_request);
       end
     join
-    check(ack_cycle >= 0 && 4 * ack_cycle >= played[2].clock + 200,
-          "ack before the current entry's wait passed");
-    check(4 * ack_cycle <= played[2].clock + 200 + 16, "ack late after the wait passed");
-    check(played[3].clock > 4 * ack_drop_cycle, "table resumed before the update ended");
-    $display("PHY update: ack %0d clocks after the held entry's wait ended",
-             4 * ack_cycle - (played[2].clock + 200));
+    if (ack_rise.size() != 2 || ack_fall.size() != 2 || played.size() != 10) begin
+      fail($sformatf("%0d PHY update acks, %0d entries", ack_rise.size(), played.size()));
+      return;
+    end
+    check(timeouts == 0, $sformatf("%0d update timeouts during the table", timeouts));
+
+    // short update: ack within the wait, and the next entry on time
+    check(ack_rise[0] - short_request <= 6,
+          $sformatf("ack %0d cycles after the request", ack_rise[0] - short_request));
+    check(4 * ack_rise[0] < played[2].clock + 200, "ack waited for the current entry's wait");
+    check(played[3].clock - played[2].clock <= 204, $sformatf(
+          "wait stretched to %0d clocks by a shorter update", played[3].clock - played[2].clock));
+
+    // long update after an MRR: ack after its data, next entry once the update has ended
+    data_end = played[5].clock + longint'(timing.tcl) + 8;
+    check(4 * ack_rise[1] >= data_end, "ack before the MRR's data passed");
+    check(4 * ack_rise[1] <= data_end + 16 && 4 * ack_rise[1] < played[5].clock + 200,
+          $sformatf("ack %0d clocks after the MRR's data", 4 * ack_rise[1] - data_end));
+    check(played[6].clock > 4 * ack_fall[1] && played[6].clock <= 4 * ack_fall[1] + 16,
+          $sformatf("entry after the long update at %0d clocks from its end",
+                    played[6].clock - 4 * ack_fall[1]));
+    $display("PHY updates: acks %0d and %0d cycles after the requests, next entries %0d and %0d",
+             ack_rise[0] - short_request, ack_rise[1] - long_request,
+             played[3].clock - played[2].clock, played[6].clock - played[5].clock);
   endtask
 
   // a controller update due without an active bus waits for it
@@ -358,12 +391,40 @@ module tb_eph_init_seq;
     check(!update_busy, "controller update did not end");
   endtask
 
+  // a controller update that falls due while a table plays is requested after the table
+  task automatic case_ctrl_during_table();
+    longint table_end;
+    restart();
+    add(CmdMpc, 0, 0, 5, 4);
+    load_table();
+    play("table before the interval", 0);
+    policy.ctrlupd_interval = 16'd300;
+    wait_cycles(150);
+    table_entries.delete();
+    for (int i = 0; i < 4; i++) add(CmdMrw, 0, 0, i, 400);
+    load_table();
+    ctrl_rise.delete();
+    play("table across the interval", 0);
+    table_end = cycle;
+    for (int waited = 0; waited < 20 && ctrl_rise.size() == 0; waited++) @(posedge clk);
+    policy.ctrlupd_interval = '0;
+    foreach (ctrl_rise[i])
+      check(4 * ctrl_rise[i] >= played[played.size()-1].clock + 400,
+            "controller update requested while the table played");
+    wait_cycles(20);
+    check(ctrl_rise.size() == 1, $sformatf("%0d controller updates after the table",
+                                           ctrl_rise.size()));
+    $display("controller update during a table: requested %0d cycles after the table's end",
+             (ctrl_rise.size() > 0) ? ctrl_rise[0] - table_end : -1);
+  endtask
+
   initial begin
     case_events();
     case_dense();
     case_wait_active();
     case_phy_update();
     case_ctrl_update();
+    case_ctrl_during_table();
     if (errors == 0) $display("PASS tb_eph_init_seq");
     else $display("FAIL tb_eph_init_seq: %0d errors", errors);
     $finish;

@@ -30,6 +30,7 @@ module tb_eph_power;
   logic capturing;
   logic [BanksPerGroup-1:0] capture_index_busy;
   logic [BankIndexBits-1:0] capture_next_index;
+  logic write_low;
   logic refresh_owed;
   logic refresh_settled;
   logic refresh_at_limit;
@@ -67,6 +68,7 @@ module tb_eph_power;
       .capture_index_busy(capture_index_busy),
       .capture_next_index(capture_next_index),
       .queues_empty(queues_empty),
+      .write_low(write_low),
       .bus_idle(bus_idle),
       .power_hold(pwr_hold),
       .pay_only(refresh_pay_only),
@@ -120,6 +122,7 @@ module tb_eph_power;
   int power_delay;
   int gap;
   bit ref_stall = 0;
+  bit power_stall = 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +139,7 @@ module tb_eph_power;
       if (gap > 0) gap <= gap - 1;
       if (!pwr_valid) power_delay <= 1 + $urandom_range(5);
       else if (power_delay > 0) power_delay <= power_delay - 1;
-      if (gap == 0 && pwr_valid && power_delay == 0) begin
+      if (gap == 0 && pwr_valid && power_delay == 0 && !power_stall) begin
         sched_cmd[$urandom_range(3)].cmd <= pwr_cmd;
         pwr_done <= 1'b1;
         gap <= 2;
@@ -167,6 +170,10 @@ module tb_eph_power;
       end
     end
   end
+
+  // entries placed in the cycle after their withdrawal
+  int late_done = 0;
+  always @(posedge clk) if (rst_n && pwr_done && !pwr_valid) late_done <= late_done + 1;
 
   // the refresh account never passes the limit, and power events pulse with the commands
   always @(posedge clk) begin
@@ -237,7 +244,9 @@ module tb_eph_power;
     init_done = 1'b1;
     refresh_enable = 1'b1;
     capture_next_index = '0;
+    write_low = 1'b0;
     ref_stall = 0;
+    power_stall = 0;
     wait_cycles(4);
     issued.delete();
     rst_n = 1'b1;
@@ -320,9 +329,9 @@ module tb_eph_power;
     wait_cycles(1);
     check(u_refresh.debt == 0 && u_refresh.round_done == '0 && u_refresh.interval_clocks <= 17'd8,
           "refresh account not restarted at SRX");
-    wait_cycles(90);
+    wait_cycles((int'(timing.txs) + 3) / 4 - 2);
     check(!active, "active before tXS");
-    wait_cycles(20);
+    wait_cycles(4);
     check(active, "not active after tXS");
     init_active = 1'b0;
     $display("self-refresh: PDE %0d, PDX %0d, SRE %0d, SRX %0d", pde, pdx, sre, srx);
@@ -371,18 +380,41 @@ module tb_eph_power;
     $display("update in power-down: PDX %0d cycles after the update", pdx - update_end);
   endtask
 
-  // a controller update due wakes self-refresh
-  task automatic case_ctrl_update_wake();
-    longint sre;
-    longint srx;
-    restart(0, 60);
-    wait_for(CmdSre, 300, sre);
+  // runs a controller update once the bus is active, as the update unit does
+  task automatic ctrl_update(output longint update_end);
+    wait_for_active(400);
+    wait_cycles(2);
+    ctrl_due = 1'b0;
+    update_busy = 1'b1;
+    wait_cycles(20);
+    update_busy = 1'b0;
+    update_end = cycle;
+  endtask
+
+  // A controller update due wakes self-refresh or power-down, and the state is entered again
+  // after it with the idle count kept.
+  task automatic ctrl_wake(input eph_cmd_e entry, input eph_cmd_e exit_cmd);
+    longint entered;
+    longint left;
+    longint again;
+    longint update_end;
+    wait_for(entry, 400, entered);
     wait_cycles(30);
     ctrl_due = 1'b1;
-    wait_for(CmdSrx, 20, srx);
-    wait_for_active(200);
-    ctrl_due = 1'b0;
-    $display("controller update wake: SRX %0d cycles after SRE", srx - sre);
+    wait_for(exit_cmd, 20, left);
+    ctrl_update(update_end);
+    wait_for(entry, 20, again);
+    check(again - update_end <= 20, $sformatf("%s %0d cycles after the controller update",
+                                              entry.name(), again - update_end));
+    $display("controller update wake: %s %0d cycles after %s, %s again %0d after the update",
+             exit_cmd.name(), left - entered, entry.name(), entry.name(), again - update_end);
+  endtask
+
+  task automatic case_ctrl_update_wake();
+    restart(0, 200);
+    ctrl_wake(CmdSre, CmdSrx);
+    restart(50, 0);
+    ctrl_wake(CmdPde, CmdPdx);
   endtask
 
   task automatic wait_for_active(input int limit);
@@ -403,17 +435,22 @@ module tb_eph_power;
     check(power_state == 2'd0, "power state not active with both idle fields zero");
   endtask
 
-  // REFsb steering under capture: the index capture leaves goes first, the one after capture's
-  // index next, and capture's own index waits for the limit
-  task automatic case_capture_steering();
-    int order[$];
-    int start;
+  // capture armed in index 1, from reset
+  task automatic start_capture();
     restart(0, 0);
     capture_state = CapArmed;
     capturing = 1'b1;
     queues_empty = 1'b0;
     capture_next_index = 2'd1;
     capture_index_busy = 4'b0010;
+  endtask
+
+  // REFsb steering under capture: the index capture leaves goes first, the one after capture's
+  // index next, and capture's own index waits while the write queue is above wm_low
+  task automatic case_capture_steering();
+    int order[$];
+    int start;
+    start_capture();
     start = issued.size();
     wait_cycles(150);
     for (int i = start; i < issued.size(); i++)
@@ -434,6 +471,102 @@ module tb_eph_power;
     $display("capture steering: REFsb order %p then 1", order);
   endtask
 
+  // With write_low, an owed round that lacks only capture's index takes it urgent before the
+  // limit. Without it, the index waits for the limit, and a pull-in round never takes it.
+  task automatic case_own_index_at_low();
+    int own_debt[$];
+    bit pulled_in = 0;
+    bit was_valid = 0;
+    start_capture();
+    write_low = 1'b1;
+    for (int i = 0; i < 600; i++) begin
+      @(posedge clk);
+      #0.1;
+      if (i == 300) write_low = 1'b0;
+      if (u_refresh.round_done == 4'b1101 && u_refresh.debt <= 0) pulled_in = 1;
+      if (ref_valid && !was_valid && !ref_req.all && ref_req.index == 2'd1) begin
+        own_debt.push_back(int'(u_refresh.debt));
+        check(ref_req.urgent, "REFsb of capture's index not urgent");
+        if (i < 300) check(u_refresh.debt > 0 && u_refresh.debt < 2,
+                           $sformatf("REFsb of capture's index at wm_low with debt %0d",
+                                     u_refresh.debt));
+        else if (i > 302) check(u_refresh.debt >= 2, $sformatf(
+                   "REFsb of capture's index without wm_low at debt %0d", u_refresh.debt));
+      end
+      was_valid = ref_valid;
+    end
+    check(pulled_in, "no pulled-in round waited for capture's index");
+    check(own_debt.size() >= 3, $sformatf("%0d REFsb of capture's index", own_debt.size()));
+    $display("own index at wm_low: REFsb of capture's index at debts %p", own_debt);
+  endtask
+
+  // Work in PdEntry withdraws the request. A PDE placed in the cycle of the withdrawal
+  // completes, and PDX follows.
+  task automatic entry_race(input eph_cmd_e entry, input eph_cmd_e exit_cmd);
+    longint placed;
+    longint left;
+    int late_before;
+    power_stall = 1;
+    while (!(pwr_valid && pwr_cmd == entry)) @(posedge clk);
+    wait_cycles(2);
+    axi_idle = 1'b0;
+    wait_cycles(1);
+    check(power_state == 2'd0 && !pwr_valid, {"work did not withdraw ", entry.name()});
+    wait_cycles(20);
+    check(count_since(0, entry) == 0, {entry.name(), " placed after the withdrawal"});
+    axi_idle = 1'b1;
+    while (!(pwr_valid && pwr_cmd == entry)) @(posedge clk);
+    wait_cycles(12);
+    late_before = late_done;
+    power_stall = 0;
+    axi_idle = 1'b0;
+    wait_for(entry, 3, placed);
+    check(late_done == late_before + 1, {entry.name(), " not placed in the cycle of the withdrawal"});
+    wait_for(exit_cmd, 20, left);
+    wait_for_active(300);
+    check(power_state == 2'd0, "not active after the late entry's exit");
+    axi_idle = 1'b1;
+    $display("%s withdrawn, then placed late: %s %0d cycles after it", entry.name(),
+             exit_cmd.name(), left - placed);
+  endtask
+
+  task automatic case_entry_withdrawn();
+    restart(50, 0);
+    entry_race(CmdPde, CmdPdx);
+    restart(0, 60);
+    entry_race(CmdSre, CmdSrx);
+  endtask
+
+  // Updates every few hundred cycles neither clear the idle count nor end power-down, and no
+  // entry is placed during one. The long tREFI keeps refresh from waking power-down here.
+  task automatic case_power_phyupd();
+    longint sre;
+    longint start;
+    int updates = 0;
+    restart(50, 1000);
+    timing.trefi = 16'hffff;
+    start = cycle;
+    fork
+      wait_for(CmdSre, 1600, sre);
+      while (count_since(0, CmdSre) == 0 && updates < 8) begin
+        wait_cycles(200);
+        update_busy = 1'b1;
+        updates++;
+        for (int i = 0; i < 50; i++) begin
+          wait_cycles(1);
+          if (pwr_valid && pwr_cmd inside {CmdPde, CmdSre}) fail("entry requested in an update");
+        end
+        update_busy = 1'b0;
+      end
+    join
+    check(count_since(0, CmdPde) == 1, "power-down not entered before the updates");
+    check(count_since(0, CmdPdx) == 1, $sformatf("%0d PDX before SRE", count_since(0, CmdPdx)));
+    check(sre - start <= 1000 + 50 * updates + 40,
+          $sformatf("SRE %0d cycles after reset, with %0d updates", sre - start, updates));
+    $display("updates and idle count: SRE %0d cycles after reset, with %0d updates", sre - start,
+             updates);
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -445,6 +578,9 @@ module tb_eph_power;
     case_ctrl_update_wake();
     case_disabled();
     case_capture_steering();
+    case_own_index_at_low();
+    case_entry_withdrawn();
+    case_power_phyupd();
     if (errors == 0) $display("PASS tb_eph_power");
     else $display("FAIL tb_eph_power: %0d errors", errors);
     $finish;
