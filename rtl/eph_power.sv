@@ -296,6 +296,7 @@ module eph_power
   eph_power_work_cancels_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       (state inside {PwrPdEntry, PwrSrEntry}) && work && !pwr_done |=> state == PwrActive);
+
   // the count of the cycle before, kept here so that a reset cannot leave a stale sample
   logic [CountWidth-1:0] count_before;
   logic work_before;
