@@ -5,9 +5,11 @@ module eph_phy_update
     input logic rst_n,
     input eph_policy_t policy,
 
-    // init player
-    input logic init_busy,
+    // init player and power states
+    input logic init_active,
+    input logic init_quiet,
     input logic init_done,
+    input logic power_active,
 
     // quiesce
     output logic hold,
@@ -20,7 +22,9 @@ module eph_phy_update
     input  logic dfi_phyupd_req,
     output logic dfi_phyupd_ack,
 
-    output logic timeout_event
+    output logic timeout_event,
+    output logic busy,
+    output logic ctrl_due
 );
 
   localparam int TimerWidth = 13;
@@ -46,15 +50,19 @@ module eph_phy_update
   logic [TimerWidth-1:0] timer;
   logic timed_out;
   logic [15:0] interval_count;
-  logic ctrl_due;
   logic counting;
+  logic interval_due;
 
-  // The scheduler must have seen hold for a whole cycle before its quiet flag counts.
-  assign quiet = settled && sched_quiet && data_quiet && !init_busy;
+  // The scheduler must have seen hold for a whole cycle before its quiet flag counts. A table
+  // that plays counts as quiet once its last command and data are behind it.
+  assign quiet = settled && sched_quiet && data_quiet && init_quiet;
 
-  assign counting = (state == UpdIdle) && init_done && !init_busy &&
-      (policy.ctrlupd_interval != '0);
-  assign ctrl_due = counting && (interval_count >= policy.ctrlupd_interval - 16'd1);
+  // The interval runs on through a table, and an update that falls due there waits for its end.
+  // One due in power-down or self-refresh wakes the bus and is requested once it is active.
+  assign counting = (state == UpdIdle) && init_done && (policy.ctrlupd_interval != '0);
+  assign interval_due = counting && (interval_count >= policy.ctrlupd_interval - 16'd1);
+  assign ctrl_due = interval_due && !init_active;
+  assign busy = hold || dfi_phyupd_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,7 +81,7 @@ module eph_phy_update
       if (timer != '1) begin
         timer <= timer + 1'b1;
       end
-      if (counting && !ctrl_due) begin
+      if (counting && !interval_due) begin
         interval_count <= interval_count + 16'd1;
       end
 
@@ -84,7 +92,7 @@ module eph_phy_update
             hold <= 1'b1;
             timer <= TimerWidth'(1);
             timed_out <= 1'b0;
-          end else if (ctrl_due) begin
+          end else if (ctrl_due && power_active) begin
             state <= UpdCtrlWait;
             hold <= 1'b1;
             timer <= TimerWidth'(1);
@@ -179,6 +187,15 @@ module eph_phy_update
   assert property (@(posedge clk) disable iff (!rst_n) dfi_ctrlupd_req |-> hold);
   eph_phy_update_one_handshake :
   assert property (@(posedge clk) disable iff (!rst_n) !(dfi_phyupd_ack && dfi_ctrlupd_req));
+  eph_phy_update_ctrl_when_active :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      dfi_ctrlupd_req
+  ) |-> $past(
+      power_active
+  ));
+  eph_phy_update_ctrl_after_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == UpdCtrlWait) && $past(state == UpdIdle) |-> $past(!init_active));
   eph_phy_update_ack_until_req_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_phyupd_ack && dfi_phyupd_req |=> dfi_phyupd_ack);
