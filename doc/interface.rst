@@ -732,6 +732,7 @@ nothing except CMD_ERROR where stated:
 * an unmapped or unaligned offset, read or write (a read returns 0),
 * a write to a read-only register,
 * a write to a staging register or the init table while they are locked,
+* a word-0 write of an init table entry whose command is REFsb,
 * a CMD write with zero or several bits set (CMD_ERROR is written),
 * a CMD write whose command is refused (CMD_ERROR is written).
 

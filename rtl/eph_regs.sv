@@ -151,6 +151,7 @@ module eph_regs
   logic addr_read_only;
   logic addr_staging;
   logic addr_table;
+  logic table_refsb;
   logic loss_stream_hit;
   logic [$clog2(Streams)-1:0] loss_stream_index;
 
@@ -329,14 +330,16 @@ module eph_regs
   assign cmd_accept = cmd_write && (cmd_refusal == ErrNone);
   assign load_accept = cmd_accept && pwdata[CmdLoadTiming];
   assign staging_write = write_access && addr_staging && !settings_locked;
+  // a played REFsb would fall outside the refresh unit's rounds, so the table refuses it
+  assign table_refsb = addr_table && (paddr[3:2] == 2'd0) && (pwdata[3:0] == 4'(CmdRefsb));
   assign write_refused = (addr_read_only || ((addr_staging || addr_table) && settings_locked) ||
-                          ((paddr == RegCmd) && (cmd_refusal != ErrNone)));
+                          table_refsb || ((paddr == RegCmd) && (cmd_refusal != ErrNone)));
   assign pslverr = access && rst_n && (!addr_mapped || (pwrite && write_refused));
 
   // init table window
   assign table_index = paddr[9:4];
   assign table_word = paddr[3:2];
-  assign table_write_en = write_access && addr_table && !settings_locked;
+  assign table_write_en = write_access && addr_table && !settings_locked && !table_refsb;
   assign table_write_data = pwdata;
 
   // staging and applied set
