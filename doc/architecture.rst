@@ -259,7 +259,9 @@ switches twice without a column command between.
      - an urgent read is a ready hit
      - urgent read issued within the urgent bound
    * - W2 batch
-     - the write queue is at or below ``wm_low`` and a read batch is ready
+     - the write queue is at or below ``wm_low``, a read batch is ready and
+       its rows are open: no waiting read lacks a ready hit, or
+       ``batch_count`` reads are ready hits
      - read waits at most a batch plus the drain to ``wm_low``
    * - W3 drained
      - no write is pending
@@ -267,6 +269,10 @@ switches twice without a column command between.
    * - W4 starved
      - no write column command for ``ModeIdleCycles`` (16) cycles
      - the bus is never idle past 16 cycles while a read hit waits
+   * - W5 reserved
+     - a read past ``conflict_threshold`` is a ready hit and the write queue
+       is at or below ``wm_low``
+     - a read that took a reservation is served once its row is open
 
 .. list-table:: Read to Write
    :header-rows: 1
@@ -298,9 +304,20 @@ reads then pending and not blocked. A read batch is ready when
 ``batch_count`` reads wait or the oldest waiting read has waited
 ``batch_time`` cycles, counting only reads that are not blocked.
 
+As built, W2's open-row condition and exit W5 are additions to the plan: the
+plan's W2 switched at the first read ready hit, so a batch that held reads
+conflicting with capture's rows opened those rows inside the read phase,
+which R5 then cut after 16 cycles, and the zero-loss load lost records to the
+extra turnarounds. Reads do not issue in Write, so the time since a read
+first waited in the current write phase stands for the oldest read's wait.
+Exit R4 is always also R2, because every read counted into the batch leaves
+only by issuing, so R2 names it.
+
 Because every switch needs a ready hit of the target, and only the current
-mode's hits hold a row open, the target's hit survives the switch unless an
-urgent refresh closes its bank. The next column command therefore follows
+mode's hits hold a row open, the target's hit survives the switch unless a
+refresh closes its bank. As built, requests of the other mode take no
+reservation, aged or urgent, until the current phase has issued its first
+column command, so no reservation can take the target's bank before then. The next column command therefore follows
 each switch within the urgent bound, or the refresh's tRFCsb. Requests leave
 only by issuing, so the state machine cannot deadlock: in either state the
 current queue either has a ready hit, or the row rules open one, or the
@@ -314,12 +331,32 @@ enter the next batch reserve their banks, so their rows open inside the write
 phase. Writes past ``conflict_threshold`` reserve their banks at once during
 a read phase.
 
+As built, a reservation has a level: 2 for an urgent request, 1 for an aged
+request of the other mode. A bank reserved for another row takes column
+commands only from a reserving hit of at least the same level, and a
+reserving hit holds its row against the PRE of a reservation of at most its
+own level. When a read batch is ready at ``wm_low`` in Write, every unblocked
+read reserves its bank at level 1 (the batch reserves as one), and W2 waits
+for those rows. Among column candidates an urgent one goes before the oldest
+non-urgent one.
+
 Two bounds are stated and checked by assertions and a proof at small queue
 sizes. The urgent bound: an urgent request that is a ready hit of the current
 mode issues within 8 cycles unless a refresh or an update holds it. The idle
 bound: the DFI carries no command for at most ``ModeIdleCycles`` + 8 cycles
 while either queue holds a ready hit whose timers are met and no refresh or
 update holds the bus.
+
+As built, the urgent bound holds for the oldest urgent ready hit: one column
+command goes every tCCD_S, so with k urgent ready hits whose timers are met
+the assertion checks that an urgent column command issues at least every 8
+cycles, and the k-th waits up to 8k. The idle bound is not claimed between a
+switch and the new phase's first column command when a refresh closed the
+target's hit: the phase cannot end before that command (``switch_ok``), which
+waits for the refresh, up to tRFCsb or tRFC plus tRCD, about 100 cycles. The
+proof in ``formal/sched_mode`` covers the mode machine alone at 4 reads and 4
+writes, with the rest of the scheduler abstracted by the assumption that a
+phase issues its first column command within 4 cycles.
 
 Pipeline
 ~~~~~~~~
@@ -347,9 +384,17 @@ so the look-ahead still equals the depth.
        entries whose bank has a command in flight, and column candidates in
        the bank group of a column command in flight. Each age matrix then
        reduces its class to the oldest candidate of each bank group.
+       As built, the masks are per entry, and each class keeps its highest
+       priority candidates and reduces their age compare over blocks of 16
+       entries by index instead of bank groups.
    * - select 2
      - Reduces the eight bank-group winners of each class to the oldest one,
-       with an 8 x 8 age compare of the winners.
+       with an 8 x 8 age compare of the winners. As built, it ORs each
+       entry's block results, which gives the oldest candidate of the class,
+       muxes its fields, drops a pick that meets select 3's command, and
+       chooses the column command of the mode and the row command by power,
+       refresh, urgent, reserved, current order (select 3's priorities in
+       the plan).
    * - select 3
      - Applies the mode, urgent and refresh priorities, picks one column
        command and one row command, and asks the timing engine for the
@@ -367,7 +412,11 @@ started by a command to another bank group.
 
 The scheduler is split into units of under about 600 lines each: the
 candidate and ready stage, the select stages, the issue stage with the bank
-table, and the mode state machine.
+table, and the mode state machine. As built these are ``eph_sched_candidates``
+(with ``eph_sched_ready`` per queue), ``eph_sched_pick`` (with
+``eph_sched_select`` per class), ``eph_sched_issue`` (with
+``eph_bank_table``) and ``eph_sched_mode``, with shared types in
+``eph_sched_pkg``; ``eph_scheduler`` connects them and the timing engine.
 
 The worked example of the reference documents ("FR-FCFS Explained", section
 "A worked example") comes out as RD A, RD C, then PRE, ACT and RD for B, with

@@ -69,7 +69,7 @@ module eph_sched_candidates
     output eph_row_pick_t ref_pick,
     output eph_row_pick_t pwr_pick,
 
-    // registered summaries for the mode state machine
+    // summaries of registered ready-stage bits for the mode state machine
     output logic write_hit,
     output logic write_urgent_hit,
     output logic write_any,
@@ -117,6 +117,10 @@ module eph_sched_candidates
   logic [RqDepth-1:0] rq_row_cand;
   logic [RqDepth-1:0][1:0] rq_row_class;
   logic [RqDepth-1:0] rq_ready_hit;
+  logic [WqDepth-1:0] write_hits;
+  logic [RqDepth-1:0] read_hits;
+  logic [RqDepth-1:0] read_waits;
+  logic [RqDepth-1:0] read_aged;
 
   assign cur_used_bank  = mode_write ? wq_used_bank : rq_used_bank;
   assign cur_hit_bank   = mode_write ? wq_hit_bank : rq_hit_bank;
@@ -284,13 +288,11 @@ module eph_sched_candidates
       rq_class <= '0;
       ref_pick <= '0;
       pwr_pick <= '0;
-      write_hit <= 1'b0;
-      write_urgent_hit <= 1'b0;
+      write_hits <= '0;
       write_any <= 1'b0;
-      read_hit <= 1'b0;
-      read_urgent_hit <= 1'b0;
-      read_aged_hit <= 1'b0;
-      read_miss <= 1'b0;
+      read_hits <= '0;
+      read_waits <= '0;
+      read_aged <= '0;
       read_hit_count <= '0;
       read_any <= 1'b0;
       read_count <= '0;
@@ -308,17 +310,16 @@ module eph_sched_candidates
       rq_class <= rq_row_class;
       ref_pick <= ref_cand;
       pwr_pick <= pwr_cand;
-      write_hit <= |wq_ready_hit;
-      write_urgent_hit <= |(wq_ready_hit & wq_urgent);
+      write_hits <= wq_ready_hit;
       write_any <= |wq_pending;
-      read_hit <= |rq_ready_hit;
-      read_urgent_hit <= |(rq_ready_hit & rq_urgent);
-      read_aged_hit <= |(rq_ready_hit & rq_aged);
-      read_miss <= |(rq_pending & ~rq_ready_hit);
+      read_hits <= rq_ready_hit;
+      read_waits <= rq_pending;
+      read_aged <= rq_aged;
+      // counted from the previous cycle's hits, off the ready stage's path
       begin
         logic [RqIndexWidth:0] hits;
         hits = '0;
-        for (int entry = 0; entry < RqDepth; entry++) hits += (RqIndexWidth + 1)'(rq_ready_hit[entry]);
+        for (int entry = 0; entry < RqDepth; entry++) hits += (RqIndexWidth + 1)'(read_hits[entry]);
         read_hit_count <= hits;
       end
       read_any <= |rq_pending;
@@ -344,5 +345,13 @@ module eph_sched_candidates
       queues_empty <= (wq_count == '0) && (rq_count == '0);
     end
   end
+
+  // the summaries are ORs of the registered per-entry bits, off the ready stage's path
+  assign write_hit = |write_hits;
+  assign write_urgent_hit = |(write_hits & wq_col_urgent);
+  assign read_hit = |read_hits;
+  assign read_urgent_hit = |(read_hits & rq_col_urgent);
+  assign read_aged_hit = |(read_hits & read_aged);
+  assign read_miss = |(read_waits & ~read_hits);
 
 endmodule

@@ -50,6 +50,7 @@ module eph_sched_mode
   logic [RqCountWidth-1:0] batch_left;
   logic [IdleWidth-1:0] idle_cycles;
   logic batch_ready;
+  logic batch_armed;
   logic mode_column;
   eph_mode_exit_e exit_next;
 
@@ -84,7 +85,6 @@ module eph_sched_mode
 
   // A ready batch at the low watermark reserves the banks of every read, so their rows open in
   // the write phase, and exit W2 waits for them.
-  logic batch_armed;
   assign batch_armed = switch_ok && (write_count <= WqCountWidth'(policy.wm_low)) && batch_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

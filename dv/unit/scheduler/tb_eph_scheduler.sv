@@ -870,9 +870,6 @@ module tb_eph_scheduler;
              policy.conflict_threshold, policy.age_cap);
     if (waited < int'(policy.conflict_threshold) || waited >= int'(policy.age_cap))
       $fatal(1, "flood: read not served through the conflict threshold");
-    // the reserving read's hit ends the write phase through exit W5
-    if (!took_exit(eph_sched_pkg::ExitW5, 0))
-      $fatal(1, "flood: no exit W5, switches%s", switch_list(0));
     $display("  switches%s", switch_list(0));
     drain(3000, "flood");
 
@@ -1194,6 +1191,32 @@ module tb_eph_scheduler;
     if (switches[switches.size()-1].cycle - start > eph_sched_pkg::ModeIdleCycles + 6)
       $fatal(1, "W4: switch %0d cycles after the read", switches[switches.size()-1].cycle - start);
     drain(3000, "W4");
+  endtask
+
+
+  // W5: a trickle of writes to banks 0 and 8 keeps the write phase going below the low
+  // watermark; a read to another row of bank 0 reserves it at the conflict threshold, and its
+  // hit ends the phase
+  task automatic test_exit_w5();
+    int r;
+    int start;
+    restart("mode exit W5: reserved read hit");
+    for (int i = 0; i < 4; i++) begin
+      int id;
+      push(1, (i % 2) * 8, 3, i, id);
+    end
+    wait_mode(1, 200, "W5");
+    start = cycle;
+    push(0, 0, 9, 1, r);
+    for (int i = 0; i < 600 && !issue_time.exists(r); i++) begin
+      int id;
+      if (i % 8 == 0) push(1, ((i / 8) % 2) * 8, 3, (i / 8) % 64, id);
+      step();
+    end
+    expect_exit(eph_sched_pkg::ExitW5, start, 10, "W5");
+    $display("  reserved read waited %0d cycles (threshold %0d)", issue_cycle[r] - insert_cycle[r],
+             policy.conflict_threshold);
+    drain(3000, "W5");
   endtask
 
   // R1: a write that reaches the age cap takes its bank from a stream of read hits
@@ -1528,6 +1551,7 @@ module tb_eph_scheduler;
     test_exit_w2();
     test_exit_w3();
     test_exit_w4();
+    test_exit_w5();
     test_exit_r1();
     test_exit_r2();
     test_exit_r3();
