@@ -7,6 +7,7 @@ package eph_ref_pkg;
   localparam longint RefCmdSlack = 2;
   localparam int unsigned RefCountMax = 32'h00ff_ffff;
   localparam longint RefNever = 64'sh7fff_ffff_ffff_ffff;
+  localparam logic [63:0] RefReservedTs = '1;
 
   typedef logic [AddrWidth-1:0] eph_ref_addr_t;
 
@@ -131,7 +132,7 @@ package eph_ref_pkg;
 
     // returns 0 kept, 1 order error, 2 dropped
     function int offer(longint cycle, eph_record_t rec);
-      if ((last_valid && rec.ts < last_ts) || rec.ts < bound(cycle)) begin
+      if ((last_valid && rec.ts < last_ts) || rec.ts < bound(cycle) || rec.ts == RefReservedTs) begin
         order_errors++;
         return 1;
       end
@@ -467,6 +468,8 @@ package eph_ref_pkg;
     int unsigned discarded;
     int unsigned errors;
     longint last_commit_index;
+    longint burst_done_cycle[longint];
+    int burst_records[longint];
 
     function new();
       for (int s = 0; s < RefStreams; s++) lanes[s] = new(s);
@@ -503,6 +506,8 @@ package eph_ref_pkg;
       foreach (lanes[s]) lanes[s].flush();
       capturing = 1;
       last_commit_index = 0;
+      burst_done_cycle.delete();
+      burst_records.delete();
     endfunction
 
     function void disarm(longint cycle);
@@ -608,6 +613,34 @@ package eph_ref_pkg;
         fail($sformatf("%s: odd commit index %0d before the final half burst", where, index));
       last_commit_index = index;
       return index;
+    endfunction
+
+    // last write data phase of each capture burst, as seen on the DFI
+    function void burst_done(longint burst, int records, longint cycle);
+      if (burst_done_cycle.exists(burst)) begin
+        fail($sformatf("capture burst %0d written twice (cycles %0d and %0d)", burst,
+                       burst_done_cycle[burst], cycle));
+        return;
+      end
+      burst_done_cycle[burst] = cycle;
+      burst_records[burst] = records;
+    endfunction
+
+    // records in the longest prefix of bursts whose last data phase left before the cycle
+    function longint committed_before(longint cycle);
+      longint records;
+      records = 0;
+      for (longint burst = 0; burst_done_cycle.exists(burst); burst++) begin
+        if (burst_done_cycle[burst] >= cycle) break;
+        records += burst_records[burst];
+        if (burst_records[burst] != 2) break;
+      end
+      return records;
+    endfunction
+
+    // a committed pointer read in the given cycle against the bursts done before it
+    function longint check_commit_at(eph_ref_addr_t pointer, longint cycle, string where);
+      return check_commit(pointer, committed_before(cycle), where);
     endfunction
 
     // capture bursts as memory writes; done is the first cycle the commit pointer covered them
