@@ -25,6 +25,11 @@ module eph_stream_bfm
   int trigger_per_million[Streams];
   bit trigger_next[Streams];
   bit order_error_next[Streams];
+  // one record in the next cycle even while stopped, optionally with a chosen timestamp
+  bit single_next[Streams];
+  bit forced_next[Streams];
+  logic [63:0] forced_ts[Streams];
+  bit ended[Streams];
   bit random_flags = 1;
 
   bit running = 0;
@@ -54,6 +59,10 @@ module eph_stream_bfm
       trigger_per_million[i] = 0;
       trigger_next[i] = 0;
       order_error_next[i] = 0;
+      single_next[i] = 0;
+      forced_next[i] = 0;
+      forced_ts[i] = '0;
+      ended[i] = 0;
       last_ts[i] = 0;
       burst_left[i] = 0;
       gap_left[i] = 0;
@@ -139,6 +148,8 @@ module eph_stream_bfm
       if (local_ts < last_ts[i]) local_ts = last_ts[i];
       send = running && (tie_cycles > 0 ? !silent[i] : wants_record(i));
       if (tie_cycles > 0) local_ts = tie_ts;
+      send = send || single_next[i] || forced_next[i];
+      single_next[i] = 0;
       if (send) begin
         eph_record_t rec;
         driven_t entry;
@@ -146,7 +157,11 @@ module eph_stream_bfm
         if (order_error_next[i] && last_ts[i] > 0) ts = last_ts[i] - 1;
         order_error_next[i] = 0;
         rec = make_record(i, ts);
-        if (ts > last_ts[i]) last_ts[i] = ts;
+
+        // a forced timestamp leaves the stream's own sequence alone
+        if (forced_next[i]) rec.ts = forced_ts[i];
+        else if (ts > last_ts[i]) last_ts[i] = ts;
+        forced_next[i] = 0;
         stream_valid[i] <= 1'b1;
         stream_record[i] <= rec;
         entry.cycle = cycle + 1;
@@ -161,7 +176,7 @@ module eph_stream_bfm
         stream_valid[i] <= 1'b0;
         stream_record[i] <= '0;
       end
-      stream_heartbeat[i] <= 64'(local_ts - heartbeat_lag[i]);
+      stream_heartbeat[i] <= ended[i] ? '1 : 64'(local_ts - heartbeat_lag[i]);
       if (local_ts > last_ts[i]) last_ts[i] = local_ts;
     end
     if (tie_cycles > 0) tie_cycles--;
