@@ -5,6 +5,7 @@
 `include "capture/host_cases.svh"
 `include "capture/apb_cases.svh"
 `include "capture/load_cases.svh"
+`include "capture/window_cases.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -20,5 +21,8 @@
   `EPH_TEST(zero_loss)
   `EPH_TEST(zero_loss_short)
   `EPH_TEST(utilization)
+  `EPH_TEST(r3_window)
+  `EPH_TEST(trigger_wrap_refresh)
+  `EPH_TEST(all_ones_ts)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);
