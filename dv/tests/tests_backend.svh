@@ -10,6 +10,7 @@
 `include "backend/review_cases.svh"
 `include "backend/reset_midtraffic.svh"
 `include "backend/update_cases.svh"
+`include "backend/model_cases.svh"
 
   `EPH_TEST(model_selftest)
   `EPH_TEST(register_smoke)
@@ -25,3 +26,6 @@
   `EPH_TEST(update_timeout)
   `EPH_TEST(ctrlupd_interval)
   `EPH_TEST(reset_state)
+  `EPH_TEST(lookup_meets_issue)
+  `EPH_TEST(forward_pin_count)
+  `EPH_TEST(urgent_pair_one_bank)
