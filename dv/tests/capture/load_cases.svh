@@ -1,11 +1,11 @@
-  // Zero-loss load. Each stream sends bursts of 4 records, one per cycle with probability 1/2,
-  // then stays quiet for 40 cycles, which averages 1/12 record per cycle per stream and 2/3 in
-  // all. Stream s lags the timebase by 512 * s / 7 cycles (0 to 512), and its heartbeat equals
-  // its current timestamp. Bursts start at a random phase per stream. The PHY requests an
-  // update every 8,000 cycles and holds it 64 cycles after the ack (+phyupd_period, +phyupd_hold).
-  localparam int ZeroLossBurst = 4;
-  localparam int ZeroLossGap = 40;
-  localparam int ZeroLossRate = 512;
+  // Zero-loss load of the architecture's test model. Each stream sends a burst of 8 records on
+  // consecutive cycles every 96 cycles from a random phase, 1/12 record a cycle and 2/3 in all. Each
+  // stream lags the timebase by a skew drawn once from 0 to 512 cycles, and its heartbeat equals its
+  // own timestamp. The PHY requests an update every 5,000 cycles and drops it 128 cycles after the
+  // ack (+phyupd_period, +phyupd_hold).
+  localparam int ZeroLossBurst = 8;
+  localparam int ZeroLossGap = 88;
+  localparam int ZeroLossRate = 1024;
   localparam int ZeroLossSkew = 512;
   localparam int HostReadInterval = 16;
   localparam int LatencyLimit = 1024;
@@ -25,8 +25,10 @@
     string dump_dir = "build/ref";
     int updates = 0;
     int status;
-    int update_period = 8000;
-    int update_hold = 64;
+    int update_period = 5000;
+    int update_hold = 128;
+    longint update_next;
+    int skews[$];
     logic [63:0] stored;
 
     void'($value$plusargs("cap_dump=%s", dump_dir));
@@ -38,8 +40,9 @@
     cap_bring_up(cap_buffer(0, 64'h2_0000, 0, 0));
     u_streams.keep_log = 0;
     for (int s = 0; s < CFG.num_streams; s++) begin
-      u_streams.configure(s, ZeroLossRate, (ZeroLossSkew * s) / 7, ZeroLossBurst, ZeroLossGap);
-      u_streams.gap_left[s] = 1 + $urandom_range(ZeroLossGap + 2 * ZeroLossBurst - 1);
+      skews.push_back($urandom_range(ZeroLossSkew));
+      u_streams.configure(s, ZeroLossRate, skews[s], ZeroLossBurst, ZeroLossGap);
+      u_streams.gap_left[s] = 1 + $urandom_range(ZeroLossGap + ZeroLossBurst - 1);
       u_streams.random_flags = 1;
     end
     cap_arm_ok();
@@ -63,10 +66,12 @@
         end
       end
       begin
-        while (update_hold > 0 && cycle - start < cycles - update_period) begin
-          wait_cycles(update_period);
+        update_next = start + update_period;
+        while (update_hold > 0 && update_next < start + cycles) begin
+          while (cycle < update_next) @(posedge clk);
           phy_update(update_hold, int'(cfg_policy.phyupd_limit));
           updates++;
+          update_next += update_period;
         end
       end
       cap_run(cycles, 256);
@@ -82,7 +87,14 @@
     capture = cap_finish();
     cap_expect_no_loss();
     u_apb.read_ok(RegLossTotal, word);
+    $display("zero_loss: LOSS_TOTAL %0d records, stream skews %0d %0d %0d %0d %0d %0d %0d %0d cycles", word, skews[0],
+             skews[1], skews[2], skews[3], skews[4], skews[5], skews[6], skews[7]);
     cap_expect(word == 0, $sformatf("%0d records lost", word));
+    for (int s = 0; s < CFG.num_streams; s++) begin
+      logic [31:0] lost;
+      u_apb.read_ok(reg_loss_stream(s), lost);
+      if (lost != 0) $display("zero_loss: stream %0d (skew %0d) lost %0d", s, skews[s], lost);
+    end
     cap_check_capture(capture);
     cap_check_reads(reads);
     read_status64(RegRecordsLo, stored);
