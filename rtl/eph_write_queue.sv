@@ -11,10 +11,7 @@ module eph_write_queue
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input eph_hash_t hash,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // only the age limits are used here
     input eph_policy_t policy,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // inserts
     input  logic    cap_valid,
@@ -40,6 +37,7 @@ module eph_write_queue
     output logic [CFG.wq_depth-1:0] ent_capture,
     output logic [CFG.wq_depth-1:0][CFG.tag_width-1:0] ent_tag,
     output logic [$clog2(CFG.wq_depth):0] count,
+    output logic [BanksPerGroup-1:0] capture_index_busy,
     input logic col_issue_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // the slot matters to the data path only
@@ -74,7 +72,6 @@ module eph_write_queue
   localparam int Depth = CFG.wq_depth;
   localparam int IndexWidth = $clog2(Depth);
   localparam int TagWidth = CFG.tag_width;
-  localparam int AgeWidth = CFG.age_width;
   localparam int PinWidth = $clog2(CFG.ret_depth + 1);
   localparam int BufferWidth = LineBytes + LineBits;
 
@@ -87,7 +84,6 @@ module eph_write_queue
   logic [Depth-1:0] full_mask;
   logic [Depth-1:0][IndexWidth-1:0] ahead_entry;
   eph_burst_addr_t [Depth-1:0] burst_addr;
-  logic [Depth-1:0][AgeWidth-1:0] age;
   logic [Depth-1:0][PinWidth-1:0] pins;
 
   // insert arbitration
@@ -98,8 +94,8 @@ module eph_write_queue
   logic insert_valid;
   wq_req_t insert_req;
   logic [IndexWidth-1:0] insert_index;
+  logic [Depth-1:0] insert_select;
   eph_dram_addr_t insert_dram;
-  logic insert_row_hit;
   logic [Depth-1:0] insert_match;
   logic [IndexWidth-1:0] insert_ahead;
 
@@ -109,14 +105,15 @@ module eph_write_queue
   logic [Depth-1:0] issue_now;
   logic [Depth-1:0] pin_now;
   logic [Depth-1:0] unpin_now;
+  logic drain_valid;
+  logic [IndexWidth-1:0] drain_entry;
   logic [Depth-1:0] drain_now;
   logic [Depth-1:0] free_now;
   logic [Depth-1:0][PinWidth-1:0] pins_next;
   logic [Depth-1:0] lookup_match;
-  logic [Depth-1:0] evt_match;
-  logic [Depth-1:0] evt_row_hit;
+  logic [Depth-1:0] capture_queued;
+  logic [BanksPerGroup-1:0][Depth-1:0] index_match;
 
-  assign queue_full = &occupied;
   assign cap_ready = !queue_full && !(axi_valid && prefer_axi);
   assign axi_ready = !queue_full && !(cap_valid && !prefer_axi);
   assign take_cap = cap_valid && cap_ready;
@@ -124,30 +121,50 @@ module eph_write_queue
   assign insert_valid = take_cap || take_axi;
   assign insert_req = take_axi ? axi_req : cap_req;
 
-  // lowest free entry
-  always_comb begin
-    insert_index = '0;
-    for (int i = Depth - 1; i >= 0; i--) begin
-      if (!occupied[i]) begin
-        insert_index = i[IndexWidth-1:0];
-      end
-    end
-  end
-
   eph_addr_map u_addr_map (
       .addr(insert_req.addr),
       .hash(hash),
       .dram_addr(insert_dram)
   );
 
-  eph_insert_row_hit u_insert_row_hit (
-      .dram_addr(insert_dram),
+  // insert pick, ages and row hits
+  eph_queue_status #(
+      .Depth(Depth),
+      .AgeWidth(CFG.age_width)
+  ) u_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .policy(policy),
+      .occupied(occupied),
+      .waiting(ent_pending),
+      .capture(ent_capture),
+      .addr(ent_addr),
+      .insert_index(insert_index),
+      .insert_select(insert_select),
+      .full(queue_full),
+      .insert_valid(insert_valid),
+      .insert_addr(insert_dram),
       .bank_open(bank_open),
       .bank_row(bank_row),
       .bank_evt_valid(bank_evt_valid),
       .bank_evt(bank_evt),
-      .row_hit(insert_row_hit)
+      .row_hit(ent_row_hit),
+      .aged(ent_aged),
+      .urgent(ent_urgent)
   );
+
+  // The DFI read of an entry frees it one cycle later. The read address comes straight from the
+  // data path's burst FIFO, and registering it keeps that FIFO's read out of the free logic and
+  // the age matrix, which fans out to every entry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_valid <= 1'b0;
+      drain_entry <= '0;
+    end else begin
+      drain_valid <= wdb_read_en && wdb_read_dfi;
+      drain_entry <= wdb_read_entry;
+    end
+  end
 
   // per-entry decodes
   assign write_issue = col_issue_valid && col_issue.write;
@@ -158,7 +175,7 @@ module eph_write_queue
       issue_now[i] = write_issue && (issue_entry == i[IndexWidth-1:0]);
       pin_now[i]   = pin_valid && (pin_entry == i[IndexWidth-1:0]);
       unpin_now[i] = unpin_valid && (unpin_entry == i[IndexWidth-1:0]);
-      drain_now[i] = wdb_read_en && wdb_read_dfi && (wdb_read_entry == i[IndexWidth-1:0]);
+      drain_now[i] = drain_valid && (drain_entry == i[IndexWidth-1:0]);
       pins_next[i] = pins[i] + PinWidth'(pin_now[i]) - PinWidth'(unpin_now[i]);
       free_now[i]  = occupied[i] && (drained[i] || drain_now[i]) && (pins_next[i] == '0);
     end
@@ -186,15 +203,6 @@ module eph_write_queue
   assign lookup_hit  = lookup_valid && (|lookup_match);
   assign lookup_full = lookup_valid && (|(lookup_match & full_mask));
 
-  // row-hit update on this cycle's bank event
-  always_comb begin
-    for (int i = 0; i < Depth; i++) begin
-      evt_match[i] = bank_evt_valid &&
-          (bank_evt.all || (bank_evt.bank == eph_bank_id(ent_addr[i].bg, ent_addr[i].bank)));
-      evt_row_hit[i] = bank_evt.act && (bank_evt.row == ent_addr[i].row);
-    end
-  end
-
   // entry control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,10 +215,8 @@ module eph_write_queue
       ahead_entry <= '0;
       burst_addr <= '0;
       ent_addr <= '0;
-      ent_row_hit <= '0;
       ent_capture <= '0;
       ent_tag <= '0;
-      age <= '0;
       pins <= '0;
       prefer_axi <= 1'b0;
     end else begin
@@ -220,14 +226,6 @@ module eph_write_queue
 
       for (int i = 0; i < Depth; i++) begin
         pins[i] <= pins_next[i];
-
-        if (evt_match[i]) begin
-          ent_row_hit[i] <= evt_row_hit[i];
-        end
-
-        if (occupied[i] && (age[i] != '1)) begin
-          age[i] <= age[i] + 1'b1;
-        end
 
         if (issue_now[i]) begin
           issued[i] <= 1'b1;
@@ -249,7 +247,7 @@ module eph_write_queue
           occupied[i] <= 1'b0;
         end
 
-        if (insert_valid && (insert_index == i[IndexWidth-1:0])) begin
+        if (insert_valid && insert_select[i]) begin
           occupied[i] <= 1'b1;
           issued[i] <= 1'b0;
           behind[i] <= |insert_match;
@@ -259,26 +257,33 @@ module eph_write_queue
           ahead_entry[i] <= insert_ahead;
           burst_addr[i] <= insert_req.addr;
           ent_addr[i] <= insert_dram;
-          ent_row_hit[i] <= insert_row_hit;
           ent_capture[i] <= insert_req.capture;
           ent_tag[i] <= TagWidth'(insert_req.tag);
-          age[i] <= '0;
         end
       end
     end
   end
 
+  // a write held behind another is neither aged nor urgent
   assign ent_pending = occupied & ~issued & ~behind;
 
-  // age flags, one cycle behind the counters; a write held behind another is neither
+  // bank indices with a capture write still to issue
+  assign capture_queued = occupied & ~issued & ent_capture;
+
+  always_comb begin
+    for (int index = 0; index < BanksPerGroup; index++) begin
+      for (int i = 0; i < Depth; i++) begin
+        index_match[index][i] = (ent_addr[i].bank == BankIndexBits'(index));
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_urgent <= '0;
-      ent_aged   <= '0;
+      capture_index_busy <= '0;
     end else begin
-      for (int i = 0; i < Depth; i++) begin
-        ent_urgent[i] <= ent_pending[i] && (32'(age[i]) >= 32'(policy.age_cap));
-        ent_aged[i]   <= ent_pending[i] && (32'(age[i]) >= 32'(policy.conflict_threshold));
+      for (int index = 0; index < BanksPerGroup; index++) begin
+        capture_index_busy[index] <= |(capture_queued & index_match[index]);
       end
     end
   end
@@ -327,6 +332,15 @@ module eph_write_queue
   logic [Depth-1:0] issue_same_older;
   logic [Depth-1:0] behind_stale;
 
+  logic [Depth-1:0] capture_tag_taken;
+
+  // an unissued capture write's tag is unique, because the tag window is wider than the queue
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      capture_tag_taken[i] = capture_queued[i] && (ent_tag[i] == TagWidth'(cap_req.tag));
+    end
+  end
+
   // a held write must wait on a live, unissued write
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
@@ -367,13 +381,25 @@ module eph_write_queue
   eph_wq_drain_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
       (wdb_read_en && wdb_read_dfi) |-> (occupied[wdb_read_entry] && issued[wdb_read_entry] &&
-                                         !drained[wdb_read_entry]));
+                                         !drained[wdb_read_entry] &&
+                                         !(drain_valid && drain_entry == wdb_read_entry)));
   eph_wq_read_occupied :
   assert property (@(posedge clk) disable iff (!rst_n) wdb_read_en |-> occupied[wdb_read_entry]);
   eph_wq_lookup_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_match));
   eph_wq_insert_match_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(insert_match));
+  eph_wq_cap_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cap_valid && !cap_ready) |=> (cap_valid && $stable(cap_req)));
+  eph_wq_axi_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_valid && !axi_ready) |=> (axi_valid && $stable(axi_req)));
+  eph_wq_capture_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) take_cap |-> (capture_tag_taken == '0));
+  eph_wq_capture_busy_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (capture_queued != '0) |=> capture_index_busy != '0);
   eph_wq_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= ($clog2(Depth) + 1)'(Depth));
 `endif
