@@ -201,7 +201,6 @@
     for (int round = 0; round < 4; round++) begin
       int bg = (3 * round + 1) % 8;
       int bank = round % 4;
-      int id = bank * BankGroups + bg;
       int open_row = 60 + 8 * round;
       bit read_first = (round % 2 == 0);
       eph_burst_addr_t rd_at = burst_of(bg, bank, open_row + 1, 4, cfg_hash);
@@ -215,8 +214,9 @@
       longint release_t;
       longint rd_t;
       longint wr_t;
-      longint first_t;
-      longint last_t;
+      longint older_t;
+      longint younger_t;
+      longint later_t;
       int pres;
       int acts;
       int refresh_clocks;
@@ -256,35 +256,36 @@
       wr_t = column_time(release_t - 4 * hold, CmdWr, wr_at);
       tb_check(rd_t >= 0 && wr_t >= 0, $sformatf("round %0d: RD at %0d, WR at %0d", round, rd_t, wr_t));
       if (rd_t < 0 || wr_t < 0) continue;
-      first_t = read_first ? rd_t : wr_t;
-      last_t = read_first ? wr_t : rd_t;
-      pres = count_commands(release_t, last_t, CmdPre, bg, bank);
-      acts = count_commands(release_t, last_t, CmdAct, bg, bank);
-      refresh_clocks = count_commands(release_t - 4 * hold, last_t, CmdRefab, -1, -1) * cfg_timing.trfc +
-                       count_commands(release_t - 4 * hold, last_t, CmdRefsb, -1, -1) * cfg_timing.trfcsb;
+      older_t = read_first ? rd_t : wr_t;
+      younger_t = read_first ? wr_t : rd_t;
+      later_t = (older_t > younger_t) ? older_t : younger_t;
+      pres = count_commands(release_t, later_t, CmdPre, bg, bank);
+      acts = count_commands(release_t, later_t, CmdAct, bg, bank);
+      refresh_clocks = count_commands(release_t - 4 * hold, later_t, CmdRefab, -1, -1) * cfg_timing.trfc +
+                       count_commands(release_t - 4 * hold, later_t, CmdRefsb, -1, -1) * cfg_timing.trfcsb;
 
       // each urgent request: its PRE and ACT, then the urgent bound; the second also waits out the first's
       // column-to-PRE time; 16 cycles cover the restart after the update
       bound_first = (cfg_timing.trp + cfg_timing.trcd + refresh_clocks + 3) / 4 + 8 + 16;
       bound_second = bound_first + (cfg_timing.tcwl + 8 + cfg_timing.twr + cfg_timing.trp + cfg_timing.trcd + 3) / 4 + 8;
       $display("urgent_pair_one_bank: round %0d (AR at cycle %0d, B at %0d, release at %0d): %s after %0d cycles, %s after %0d (bounds %0d, %0d); %0d PRE, %0d ACT",
-               round, r.accept_cycle, w.done_cycle, release_t / 4, read_first ? "RD" : "WR", (first_t - release_t) / 4,
-               read_first ? "WR" : "RD", (last_t - release_t) / 4, bound_first, bound_second, pres, acts);
-      if (first_t > last_t || (first_t - release_t) / 4 > bound_first || (last_t - release_t) / 4 > bound_second)
+               round, r.accept_cycle, w.done_cycle, release_t / 4, read_first ? "RD" : "WR", (older_t - release_t) / 4,
+               read_first ? "WR" : "RD", (younger_t - release_t) / 4, bound_first, bound_second, pres, acts);
+      if (older_t > younger_t || (older_t - release_t) / 4 > bound_first || (younger_t - release_t) / 4 > bound_second)
         foreach (u_phy.u_device.log[i]) begin
           cmd_log_t entry = u_phy.u_device.log[i];
-          if (entry.t >= release_t - 4 * hold && entry.t <= (first_t > last_t ? first_t : last_t) &&
+          if (entry.t >= release_t - 4 * hold && entry.t <= later_t &&
               ((entry.bg == bg && entry.bank == bank) || entry.cmd inside {CmdPreab, CmdRefab, CmdRefsb}))
             $display("  cycle %0d (release %0d) %s bg%0d ba%0d row %0d col %0d", entry.t / 4, (entry.t - release_t) / 4,
                      entry.cmd.name(), entry.bg, entry.bank, entry.row, entry.col);
         end
-      tb_check(first_t < last_t, $sformatf("round %0d: the younger urgent request went first", round));
-      tb_check((first_t - release_t) / 4 <= bound_first,
+      tb_check(older_t < younger_t, $sformatf("round %0d: the younger urgent request went first", round));
+      tb_check((older_t - release_t) / 4 <= bound_first,
                $sformatf("round %0d: older urgent request served after %0d cycles, bound %0d", round,
-                         (first_t - release_t) / 4, bound_first));
-      tb_check((last_t - release_t) / 4 <= bound_second,
+                         (older_t - release_t) / 4, bound_first));
+      tb_check((younger_t - release_t) / 4 <= bound_second,
                $sformatf("round %0d: younger urgent request served after %0d cycles, bound %0d", round,
-                         (last_t - release_t) / 4, bound_second));
+                         (younger_t - release_t) / 4, bound_second));
       tb_check(pres <= 2 && acts <= 2, $sformatf("round %0d: %0d PRE and %0d ACT to the bank for two requests",
                                                  round, pres, acts));
       check_read_line(r, rd_expected, $sformatf("round %0d urgent read", round));

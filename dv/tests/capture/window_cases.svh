@@ -97,7 +97,7 @@
     end
   endtask
 
-  // the oldest burst outrun by the most younger completions
+  // the burst outrun by the most younger completions, and the farthest ahead of them
   function automatic void win_longest_hold(output longint held, output longint younger,
                                            output longint lead);
     longint order[$];
@@ -129,7 +129,7 @@
     localparam int Window = 256;
     eph_ref_pkg::eph_ref_capture capture;
     eph_buffer_cfg_t buffer = cap_buffer(64'h1_0000, 4096, 0, 0);
-    eph_dram_addr_t first = map_burst(eph_burst_addr_t'(buffer.base), '0);
+    eph_dram_addr_t first = map_burst(eph_burst_addr_t'(buffer.base), cfg_hash);
     logic [31:0] reason;
     logic [31:0] word;
     longint held;
