@@ -109,6 +109,7 @@
     longint start_t;
     int waited = 0;
     int accepted_held = 0;
+    int fill_lines;
 
     set_watchdog(200_000);
     bring_up();
@@ -119,15 +120,21 @@
       void'(be_expected(x));
       start_t = 4 * cycle;
 
+      // round 1 fills the return buffer with four 8-line reads, so no copy can be made until R drains
       hold_scheduler();
       start_line_write(1, x, line, '1, w);
       wait (w.done);
       u_axi.rready_rate = 0;
+      fill_lines = 0;
       for (int i = 0; i < Fillers; i++) begin
         eph_burst_addr_t b = burst_of(i % 8, i % 4, 800 + 4 * round + i / 8, i, cfg_hash);
-        void'(be_expected(b));
-        fillers[i] = u_axi.new_read(i % 16, byte_of(b), 1);
+        int beats = (round == 0) ? 2 : 16;
+        fillers[i] = null;
+        if (round == 1 && i >= 4) continue;
+        for (int k = 0; k < beats / 2; k++) void'(be_expected(b + eph_burst_addr_t'(k)));
+        fillers[i] = u_axi.new_read(i % 16, byte_of(b), beats - 1);
         u_axi.start_read(fillers[i]);
+        fill_lines += beats / 2;
       end
       for (int i = 0; i < Pinned; i++) begin
         pinned[i] = u_axi.new_read((i + 3) % 16, byte_of(x), 1);
@@ -139,13 +146,13 @@
 
       // the write and every filler issue while the copies may still be owed
       waited = 0;
-      while ((column_time(start_t, CmdWr, x) < 0 || count_commands(start_t, 4 * cycle, CmdRd, -1, -1) < Fillers) &&
+      while ((column_time(start_t, CmdWr, x) < 0 || count_commands(start_t, 4 * cycle, CmdRd, -1, -1) < fill_lines) &&
              waited < 5000) begin
         wait_cycles(4);
         waited += 4;
       end
       tb_check(column_time(start_t, CmdWr, x) >= 0, $sformatf("round %0d: the pinned write never issued", round));
-      tb_check(count_commands(start_t, 4 * cycle, CmdRd, -1, -1) >= Fillers,
+      tb_check(count_commands(start_t, 4 * cycle, CmdRd, -1, -1) >= fill_lines,
                $sformatf("round %0d: the filler reads never issued", round));
       wait_cycles(20);
       hold_scheduler();
@@ -159,10 +166,12 @@
       wait_cycles(400);
       accepted_held = 0;
       for (int i = 0; i < Flood; i++) if (flood[i].done) accepted_held++;
+      // a pinned read that was looked up after the write issued reads DRAM, so release the bus too
       u_axi.rready_rate = 1024;
-      foreach (pinned[i]) wait_done(pinned[i], 3000);
-      foreach (fillers[i]) wait_done(fillers[i], 3000);
+      wait_cycles(100);
       release_scheduler();
+      foreach (pinned[i]) wait_done(pinned[i], 3000);
+      foreach (fillers[i]) if (fillers[i] != null) wait_done(fillers[i], 3000);
       foreach (flood[i]) wait_done(flood[i], 5000);
 
       // B comes at insert, so wait for the lines themselves
@@ -176,12 +185,28 @@
       end
       $display("forward_pin_count: round %0d: flood written %0d cycles after the B of its last write", round, waited);
       wait_quiet(100);
-      $display("forward_pin_count: round %0d: %0d of %0d flood writes answered while the copies were held",
-               round, accepted_held, Flood);
+      begin
+        eph_dram_addr_t d = map_burst(x, cfg_hash);
+        int dram_reads = 0;
+        foreach (u_phy.u_device.log[i])
+          if (u_phy.u_device.log[i].t >= start_t && u_phy.u_device.log[i].cmd == CmdRd &&
+              u_phy.u_device.log[i].bg == int'(d.bg) && u_phy.u_device.log[i].bank == int'(d.bank) &&
+              u_phy.u_device.log[i].row == int'(d.row) && u_phy.u_device.log[i].col == int'(d.col))
+            dram_reads++;
+        $display("forward_pin_count: round %0d: %0d of %0d flood writes answered while R was held, %0d of %0d pinned reads read DRAM",
+                 round, accepted_held, Flood, dram_reads, Pinned);
+      end
 
       foreach (pinned[i]) check_read_line(pinned[i], line, $sformatf("round %0d pinned read %0d", round, i));
-      foreach (fillers[i]) check_read_line(fillers[i], be_expected(fillers[i].addr[32:6]),
-                                           $sformatf("round %0d filler %0d", round, i));
+      foreach (fillers[i]) begin
+        if (fillers[i] == null) continue;
+        for (int k = 0; k <= fillers[i].len / 2; k++) begin
+          eph_burst_addr_t b = eph_burst_addr_t'(fillers[i].addr[32:6] + k);
+          be_checks++;
+          if (fillers[i].resp.size() != fillers[i].len + 1 || read_line_of(fillers[i], 2 * k) !== be_expected(b))
+            tb_error($sformatf("round %0d filler %0d line %0d: wrong data or response", round, i, k));
+        end
+      end
       be_image[x] = line;
       tb_check(dram_read_line(x) === line, $sformatf("round %0d: DRAM does not hold the pinned write", round));
       foreach (flood[i]) begin
