@@ -110,6 +110,7 @@
     int waited = 0;
     int accepted_held = 0;
     int fill_lines;
+    longint flood_t;
 
     set_watchdog(200_000);
     bring_up();
@@ -170,6 +171,7 @@
       u_axi.rready_rate = 1024;
       wait_cycles(100);
       release_scheduler();
+      flood_t = 4 * cycle;
       foreach (pinned[i]) wait_done(pinned[i], 3000);
       foreach (fillers[i]) if (fillers[i] != null) wait_done(fillers[i], 3000);
       foreach (flood[i]) wait_done(flood[i], 5000);
@@ -183,7 +185,28 @@
         wait_cycles(8);
         waited += 8;
       end
-      $display("forward_pin_count: round %0d: flood written %0d cycles after the B of its last write", round, waited);
+      begin
+        longint previous_t = -1;
+        longint gap = 0;
+        longint gap_end = 0;
+        foreach (u_phy.u_device.log[i])
+          if (u_phy.u_device.log[i].t >= flood_t) begin
+            if (previous_t >= 0 && u_phy.u_device.log[i].t - previous_t > gap) begin
+              gap = u_phy.u_device.log[i].t - previous_t;
+              gap_end = u_phy.u_device.log[i].t;
+            end
+            previous_t = u_phy.u_device.log[i].t;
+          end
+
+        // idle bound, allowing one REFab with its PREab to hold the bus inside the gap
+        if (gap > 4 * 24 + longint'(cfg_timing.trp) + longint'(cfg_timing.trfc)) begin
+          tb_error($sformatf("round %0d: no DFI command for %0d clocks, ending at clock %0d, while the queues held requests",
+                             round, gap, gap_end));
+          print_log(gap_end - gap - 40, 20);
+        end
+        $display("forward_pin_count: round %0d: flood written %0d cycles after the B of its last write, longest gap between commands %0d clocks",
+                 round, waited, gap);
+      end
       wait_quiet(100);
       begin
         eph_dram_addr_t d = map_burst(x, cfg_hash);
