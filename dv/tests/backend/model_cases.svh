@@ -216,8 +216,9 @@
               u_phy.u_device.log[i].bg == int'(d.bg) && u_phy.u_device.log[i].bank == int'(d.bank) &&
               u_phy.u_device.log[i].row == int'(d.row) && u_phy.u_device.log[i].col == int'(d.col))
             dram_reads++;
-        $display("forward_pin_count: round %0d: %0d of %0d flood writes answered while R was held, %0d of %0d pinned reads read DRAM",
-                 round, accepted_held, Flood, dram_reads, Pinned);
+        $display("forward_pin_count: round %0d: %0d of %0d flood writes answered while R was held, %0d of %0d pinned reads read DRAM; pinned AR at cycle %0d, first data %0d cycles later",
+                 round, accepted_held, Flood, dram_reads, Pinned, pinned[Pinned-1].accept_cycle,
+                 pinned[Pinned-1].first_data_cycle - pinned[Pinned-1].accept_cycle);
       end
 
       foreach (pinned[i]) check_read_line(pinned[i], line, $sformatf("round %0d pinned read %0d", round, i));
