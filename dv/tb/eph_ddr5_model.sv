@@ -4,6 +4,9 @@ module eph_ddr5_model
 ();
 
   localparam longint Never = -64'sd1_000_000_000;
+  // the block's refresh interval may start a cycle after the device's, so a round that fell due
+  // this close to SRE is not yet owed
+  localparam longint RefreshPhaseSlack = 8;
 
   eph_timing_t timing = EphTimingDdr5_4800;
   int refresh_limit = 4;
@@ -31,11 +34,13 @@ module eph_ddr5_model
   longint refab_t;
   longint refsb_t[BanksPerGroup];
   longint refsb_any;
+  longint pre_any;
   longint faw[$];
 
   // power state
   bit power_down;
   bit self_refresh;
+  longint entry_t;
   longint exit_t;
   int exit_delay;
 
@@ -45,10 +50,12 @@ module eph_ddr5_model
   int init_index = 0;
   longint init_prev_t;
   int init_prev_wait;
+  bit init_held = 0;
 
   // refresh accounting per bank index
   bit refresh_running = 0;
   longint next_tick;
+  longint last_tick = Never;
   int debt[BanksPerGroup];
   int max_debt = 0;
   int min_debt = 0;
@@ -62,6 +69,10 @@ module eph_ddr5_model
   int unsigned count_refab = 0;
   int unsigned count_refsb = 0;
   int unsigned count_preab = 0;
+  int unsigned count_pde = 0;
+  int unsigned count_pdx = 0;
+  int unsigned count_sre = 0;
+  int unsigned count_srx = 0;
 
   // sparse data, keyed by {row, bank, bg, col}
   logic [LineBits-1:0] mem[longint];
@@ -90,9 +101,11 @@ module eph_ddr5_model
     wr_any = Never;
     refab_t = Never;
     refsb_any = Never;
+    pre_any = Never;
     faw.delete();
     power_down = 0;
     self_refresh = 0;
+    entry_t = Never;
     exit_t = Never;
     exit_delay = 0;
   endfunction
@@ -109,6 +122,7 @@ module eph_ddr5_model
     init_table = table_entries;
     init_index = 0;
     initialized = 0;
+    init_held = 0;
     refresh_running = 0;
   endfunction
 
@@ -181,9 +195,11 @@ module eph_ddr5_model
           debt[k]++;
           if (debt[k] > max_debt) max_debt = debt[k];
           if (debt[k] > refresh_limit)
-            violation(next_tick, $sformatf("missed refresh of bank index %0d (debt %0d, limit %0d)",
-                                           k, debt[k], refresh_limit));
+            violation(next_tick, $sformatf("missed refresh of bank index %0d (debt %0d, limit %0d)%s",
+                                           k, debt[k], refresh_limit,
+                                           power_down ? " in power-down" : ""));
         end
+        last_tick = next_tick;
       end
       next_tick += longint'(timing.trefi);
     end
@@ -213,6 +229,20 @@ module eph_ddr5_model
     pre_t[b] = t;
   endfunction
 
+  // every bank idle, refresh done and write data recovered
+  function automatic void power_entry(input longint t, input string name);
+    for (int i = 0; i < NumBanks; i++)
+      if (bank_open[i]) violation(t, {name, " with open ", bank_name(i)});
+    need(t, pre_any, timing.trp, {"tRP before ", name});
+    need(t, refab_t, timing.trfc, {"tRFC before ", name});
+    need(t, refsb_any, timing.trfcsb, {"tRFCsb before ", name});
+    need(t, wr_any, timing.tcwl + 8 + timing.twr, {"write data and tWR before ", name});
+  endfunction
+
+  function automatic bit init_expects(input eph_cmd_e cmd);
+    return init_index < init_table.size() && init_table[init_index].cmd == cmd;
+  endfunction
+
   function automatic void check_init(input longint t, input eph_cmd_e cmd, input int bg,
                                      input int bank, input logic [DfiAddrWidth-1:0] addr);
     init_entry_t entry;
@@ -225,9 +255,12 @@ module eph_ddr5_model
       violation(t, $sformatf("init entry %0d is %s bg%0d ba%0d 0x%05x, expected %s bg%0d ba%0d 0x%05x",
                              init_index, cmd.name(), bg, bank, addr, entry.cmd.name(), entry.bg,
                              entry.bank, entry.addr));
-    if (init_index > 0 && t - init_prev_t != longint'(init_prev_wait))
+    // a PHY update acknowledged during the wait may only stretch it
+    if (init_index > 0 && (init_held ? t - init_prev_t < longint'(init_prev_wait)
+                                     : t - init_prev_t != longint'(init_prev_wait)))
       violation(t, $sformatf("init entry %0d came %0d clocks after the previous one, table wait %0d",
                              init_index, t - init_prev_t, init_prev_wait));
+    init_held = 0;
     init_prev_t = t;
     init_prev_wait = entry.wait_clocks;
     init_index++;
@@ -253,9 +286,14 @@ module eph_ddr5_model
     if (cmd == CmdNop) return -1;
     if (verbose) $display("%t ddr5: clock %0d %s bg%0d ba%0d 0x%05x", $time, t, cmd.name(), bg, bank, addr);
 
-    if (!initialized) check_init(t, cmd, bg, bank, addr);
+    // the block's own exit from a power state comes ahead of a table played from it
+    if (!initialized && !((cmd == CmdPdx || cmd == CmdSrx) && !init_expects(cmd)))
+      check_init(t, cmd, bg, bank, addr);
 
     // power states
+    if (entry_t != Never && t - entry_t < longint'(timing.tcpded))
+      violation(t, $sformatf("%s %0d clocks after PDE or SRE, tCPDED %0d", cmd.name(), t - entry_t,
+                             timing.tcpded));
     if (self_refresh && cmd != CmdSrx) violation(t, {cmd.name(), " in self-refresh"});
     else if (power_down && cmd != CmdPdx) violation(t, {cmd.name(), " in power-down"});
     else if (exit_t != Never && t - exit_t < longint'(exit_delay))
@@ -307,10 +345,12 @@ module eph_ddr5_model
       end
       CmdPre: begin
         if (bank_open[b]) precharge(t, b);
+        pre_any = t;
         count_pre++;
       end
       CmdPreab: begin
         for (int i = 0; i < NumBanks; i++) if (bank_open[i]) precharge(t, i);
+        pre_any = t;
         count_preab++;
       end
       CmdRefab: begin
@@ -348,24 +388,44 @@ module eph_ddr5_model
         act_any = t;
         count_refsb++;
       end
-      CmdPde: power_down = 1;
+      CmdPde: begin
+        power_entry(t, "PDE");
+        power_down = 1;
+        entry_t = t;
+        count_pde++;
+      end
       CmdPdx: begin
         if (!power_down) violation(t, "PDX outside power-down");
+        else need(t, entry_t, timing.tpd, "tPD, PDE to PDX");
         power_down = 0;
         exit_t = t;
         exit_delay = timing.txp;
+        count_pdx++;
       end
       CmdSre: begin
-        for (int i = 0; i < NumBanks; i++)
-          if (bank_open[i]) violation(t, {"SRE with open ", bank_name(i)});
-        need(t, refab_t, timing.trfc, "tRFC before SRE");
+        power_entry(t, "SRE");
+        if (refresh_running)
+          for (int k = 0; k < BanksPerGroup; k++)
+            if (debt[k] > 1 || (debt[k] == 1 && t - last_tick > RefreshPhaseSlack))
+              violation(t, $sformatf("SRE with %0d refresh rounds owed on bank index %0d", debt[k], k));
         self_refresh = 1;
+        entry_t = t;
+        count_sre++;
       end
       CmdSrx: begin
         if (!self_refresh) violation(t, "SRX outside self-refresh");
+        else need(t, entry_t, timing.tcsr, "tCSR, SRE to SRX");
         self_refresh = 0;
         exit_t = t;
         exit_delay = timing.txs;
+        count_srx++;
+
+        // the device refreshed every row itself, so the account starts over from the exit
+        for (int k = 0; k < BanksPerGroup; k++) begin
+          debt[k] = 0;
+          round_done[k] = 0;
+        end
+        if (refresh_running) next_tick = t + longint'(timing.trefi);
       end
       default: ;
     endcase

@@ -99,6 +99,7 @@ module eph_phy_model
       if ($time > 0 && (dfi_cmd != '0 || dfi_wrdata_en != '0 || dfi_rddata_en != '0))
         flag("DFI command or data enable while reset is applied");
     end else begin
+      if (dfi_phyupd_ack && !u_device.initialized) u_device.init_held = 1;
       for (int p = 0; p < DfiPhases; p++) begin
         automatic longint t = 4 * cycle + p;
         automatic eph_cmd_e cmd = eph_cmd_e'(dfi_cmd[p]);
@@ -147,6 +148,10 @@ module eph_phy_model
           flag($sformatf("write data at clock %0d while an update is acknowledged", t));
         if (dfi_rddata_en[p] && quiet_required)
           flag($sformatf("read enable at clock %0d while an update is acknowledged", t));
+        if ((dfi_wrdata_en[p] || dfi_rddata_en[p]) && (u_device.power_down || u_device.self_refresh) &&
+            t > u_device.entry_t)
+          flag($sformatf("data phase at clock %0d in %s", t,
+                         u_device.self_refresh ? string'("self-refresh") : string'("power-down")));
         if (expected_write.exists(t)) begin
           automatic int beat = expected_write[t];
           automatic int id = beat / BurstPhases;
