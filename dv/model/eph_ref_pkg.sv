@@ -669,28 +669,40 @@ package eph_ref_pkg;
                                             input eph_buffer_cfg_t b);
     if (t.trc < t.tras + t.trp || t.tras < t.trcd || t.tccd_l < t.tccd_s ||
         t.trrd_l < t.trrd_s || t.twtr_l < t.twtr_s || int'(t.tcl) + 10 <= int'(t.tcwl) ||
-        t.tcl == 0 || t.tcwl == 0 || t.trcd == 0 || t.trp == 0 || t.tccd_s == 0 ||
-        t.trefi == 0 || int'(t.trefi) <= int'(t.trfc))
+        t.tcwl < 16 || t.tcl < 8 || t.tcl > 128 || t.tcwl > 128 ||
+        t.trcd == 0 || t.trp == 0 || t.tccd_s == 0 || t.trefi == 0 || t.txp == 0 ||
+        t.txs == 0 || t.tpd == 0 || t.tcsr == 0 || int'(t.trefi) <= int'(t.trfc))
       return 2;
     if (p.refsb_enable && !t.fgr_mode) return 3;
     if (b.size == 0 || longint'(b.base) + longint'(b.size) > (64'd1 << 27)) return 4;
     if (p.wm_low >= p.wm_high || p.wm_high > 64 || p.conflict_threshold >= p.age_cap ||
+        p.capture_age_cap == 0 || p.capture_age_cap > p.age_cap ||
         p.refresh_limit < 2 || p.refresh_limit > 8)
       return 5;
     return 0;
   endfunction
 
+  // RUN_INIT refusal, returning the EPH_CMD_ERROR code
+  function automatic int eph_ref_run_init_check(input logic [2:0] capture_state,
+                                                input bit init_busy, input bit update_busy,
+                                                input bit timing_loaded, input bit phy_ready);
+    if (!(capture_state inside {3'd0, 3'd4}) || init_busy || update_busy) return 1;
+    if (!timing_loaded) return 6;
+    if (!phy_ready) return 7;
+    return 0;
+  endfunction
+
   // staging registers, locked while armed or while init runs
   function automatic bit eph_ref_staging(input logic [11:0] addr);
-    return (addr >= 12'h040 && addr <= 12'h09c) || (addr >= 12'h400 && addr[3:0] != 4'hc);
+    return (addr >= 12'h040 && addr <= 12'h0a4) || (addr >= 12'h400 && addr[3:0] != 4'hc);
   endfunction
 
   function automatic bit eph_ref_mapped(input logic [11:0] addr);
     if (addr[1:0] != 2'b00) return 0;
     if (addr <= 12'h018) return 1;
-    if (addr >= 12'h040 && addr <= 12'h09c) return 1;
+    if (addr >= 12'h040 && addr <= 12'h0a4) return 1;
     if (addr >= 12'h100 && addr <= 12'h128) return 1;
-    if (addr >= 12'h140 && addr <= 12'h17c) return 1;
+    if (addr >= 12'h140 && addr <= 12'h184) return 1;
     if (addr >= 12'h400 && addr[3:0] != 4'hc) return 1;
     return 0;
   endfunction

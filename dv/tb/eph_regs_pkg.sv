@@ -31,6 +31,13 @@ package eph_regs_pkg;
   localparam logic [31:0] StateWritesBusy = 32'h100;
   localparam logic [31:0] StatePhyReady = 32'h200;
   localparam logic [31:0] StateTriggerSeen = 32'h400;
+  localparam logic [31:0] StatePowerMask = 32'h1800;
+
+  // STATE.POWER codes
+  localparam logic [1:0] PowerActive = 2'd0;
+  localparam logic [1:0] PowerDown = 2'd1;
+  localparam logic [1:0] PowerSelfRefresh = 2'd2;
+  localparam logic [1:0] PowerChanging = 2'd3;
 
   // interrupt bits
   localparam logic [31:0] IrqTrigger = 32'h1;
@@ -78,6 +85,8 @@ package eph_regs_pkg;
   localparam logic [11:0] RegIdle = 12'h094;
   localparam logic [11:0] RegUpdate = 12'h098;
   localparam logic [11:0] RegInitLen = 12'h09c;
+  localparam logic [11:0] RegTPower = 12'h0a0;
+  localparam logic [11:0] RegCaptureAge = 12'h0a4;
 
   // status
   localparam logic [11:0] RegTrigAddrLo = 12'h100;
@@ -100,12 +109,18 @@ package eph_regs_pkg;
   localparam logic [11:0] RegLatSumHi = 12'h174;
   localparam logic [11:0] RegLatMax = 12'h178;
   localparam logic [11:0] RegRefMaxPostpone = 12'h17c;
+  localparam logic [11:0] RegPdEntries = 12'h180;
+  localparam logic [11:0] RegSrEntries = 12'h184;
 
   // init table window
   localparam logic [11:0] RegInitTableBase = 12'h400;
   localparam logic [11:0] InitWordCmd = 12'h0;
   localparam logic [11:0] InitWordAddr = 12'h4;
   localparam logic [11:0] InitWordWait = 12'h8;
+
+  function automatic logic [1:0] state_power(input logic [31:0] state);
+    return state[12:11];
+  endfunction
 
   function automatic logic [11:0] reg_loss_stream(input int stream);
     return RegLossStreamBase + 12'(4 * stream);
