@@ -10,6 +10,7 @@
 `include "backend/review_cases.svh"
 `include "backend/reset_midtraffic.svh"
 `include "backend/update_cases.svh"
+`include "backend/power_cases.svh"
 
   `EPH_TEST(model_selftest)
   `EPH_TEST(register_smoke)
@@ -25,3 +26,13 @@
   `EPH_TEST(update_timeout)
   `EPH_TEST(ctrlupd_interval)
   `EPH_TEST(reset_state)
+  `EPH_TEST(power_model_selftest)
+  `EPH_TEST(power_registers)
+  `EPH_TEST(pd_entry_exit)
+  `EPH_TEST(sr_entry_exit)
+  `EPH_TEST(pd_refresh_due)
+  `EPH_TEST(sr_long)
+  `EPH_TEST(power_phyupd)
+  `EPH_TEST(init_open_bank)
+  `EPH_TEST(run_init_during_update)
+  `EPH_TEST(reset_in_sr)
