@@ -7,6 +7,8 @@ module eph_ddr5_model
   // the block's refresh interval may start a cycle after the device's, so a round that fell due
   // this close to SRE is not yet owed
   localparam longint RefreshPhaseSlack = 8;
+  // the init player may stretch a wait after a bank change by a few cycles
+  localparam longint InitStretch = 16;
 
   eph_timing_t timing = EphTimingDdr5_4800;
   int refresh_limit = 4;
@@ -50,7 +52,9 @@ module eph_ddr5_model
   int init_index = 0;
   longint init_prev_t;
   int init_prev_wait;
+  eph_cmd_e init_prev_cmd;
   bit init_held = 0;
+  longint init_first_t;
 
   // refresh accounting per bank index
   bit refresh_running = 0;
@@ -255,14 +259,19 @@ module eph_ddr5_model
       violation(t, $sformatf("init entry %0d is %s bg%0d ba%0d 0x%05x, expected %s bg%0d ba%0d 0x%05x",
                              init_index, cmd.name(), bg, bank, addr, entry.cmd.name(), entry.bg,
                              entry.bank, entry.addr));
-    // a PHY update acknowledged during the wait may only stretch it
-    if (init_index > 0 && (init_held ? t - init_prev_t < longint'(init_prev_wait)
-                                     : t - init_prev_t != longint'(init_prev_wait)))
-      violation(t, $sformatf("init entry %0d came %0d clocks after the previous one, table wait %0d",
-                             init_index, t - init_prev_t, init_prev_wait));
+    // waits are minimum spacings, stretched only after a bank change or by a PHY update
+    if (init_index > 0) begin
+      longint stretch = (init_prev_cmd inside {CmdAct, CmdPre, CmdPreab, CmdRefab}) ? InitStretch : 0;
+      if (t - init_prev_t < longint'(init_prev_wait) ||
+          (!init_held && t - init_prev_t > longint'(init_prev_wait) + stretch))
+        violation(t, $sformatf("init entry %0d came %0d clocks after the previous one, table wait %0d",
+                               init_index, t - init_prev_t, init_prev_wait));
+    end
+    if (init_index == 0) init_first_t = t;
     init_held = 0;
     init_prev_t = t;
     init_prev_wait = entry.wait_clocks;
+    init_prev_cmd = entry.cmd;
     init_index++;
     if (init_index == init_table.size()) begin
       initialized = 1;

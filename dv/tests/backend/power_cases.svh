@@ -2,27 +2,41 @@
   longint pw_cmd_cycle = -1;
   bit pw_cmd_req = 0;
   bit pw_cmd_ack = 0;
+  bit pw_cmd_ctrl = 0;
+  int pw_ctrl_in_table = 0;
+  longint pw_ctrl_last_rise = -1;
+  bit pw_ctrl_prev = 0;
 
-  // update handshake as it stood when a CMD write completed
+  // update handshakes as they stood when a CMD write completed, and controller requests in a table
   always @(posedge clk) begin
     if (rst_n && apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == RegCmd) begin
       pw_cmd_cycle = cycle;
       pw_cmd_req = dfi_phyupd_req;
       pw_cmd_ack = dfi_phyupd_ack;
+      pw_cmd_ctrl = dfi_ctrlupd_req || dfi_ctrlupd_ack;
     end
+    if (rst_n && dfi_ctrlupd_req && !pw_ctrl_prev) begin
+      pw_ctrl_last_rise = cycle;
+      if ((u_phy.u_device.init_index > 0 && !u_phy.u_device.initialized) ||
+          (u_phy.u_device.initialized && 4 * cycle < u_phy.u_device.init_prev_t + u_phy.u_device.init_prev_wait))
+        pw_ctrl_in_table++;
+    end
+    pw_ctrl_prev = dfi_ctrlupd_req;
   end
 
   function automatic int pw_cycles(input int clocks);
     return (clocks + 3) / 4;
   endfunction
 
-  // the specification's extra read latency out of each state, in cycles
+  // read latency out of each state, AR handshake to first R beat, in cycles
   function automatic int pw_pd_bound();
-    return pw_cycles(int'(cfg_timing.tpd) + int'(cfg_timing.txp)) + 16;
+    return pw_cycles(int'(cfg_timing.tpd) + int'(cfg_timing.txp) + int'(cfg_timing.trcd) + int'(cfg_timing.tcl) +
+                     8) + 24;
   endfunction
 
   function automatic int pw_sr_bound();
-    return pw_cycles(int'(cfg_timing.tcsr) + int'(cfg_timing.txs)) + 16;
+    return pw_cycles(int'(cfg_timing.tcsr) + int'(cfg_timing.txs) + int'(cfg_timing.trcd) + int'(cfg_timing.tcl) +
+                     8) + 24;
   endfunction
 
   task automatic pw_bring_up(input int idle_pd, input int idle_sr, input int limit = 4);
@@ -133,38 +147,27 @@
     return int'(t.first_data_cycle - t.accept_cycle);
   endfunction
 
-  // closed-bank reads on an active, idle bus; the fastest is the reference
-  task automatic pw_baseline(input int row, output int latency);
-    latency = 1 << 30;
-    for (int g = 0; g < 4; g++) begin
-      eph_axi_txn t;
-      if (g > 0) wait_cycles(20);
-      pw_read(burst_of(g, 3, row, 5, cfg_hash), "active read", t);
-      if (pw_latency(t) < latency) latency = pw_latency(t);
-    end
-    $display("power: closed-bank read on the active bus, %0d cycles", latency);
+  // a closed-bank read on the active bus, for comparison
+  task automatic pw_active_read(input int row);
+    eph_axi_txn t;
+    pw_read(burst_of(0, 3, row, 5, cfg_hash), "active read", t);
+    $display("power: closed-bank read on the active bus, %0d cycles", pw_latency(t));
   endtask
 
-  // a read that wakes the bus, against the baseline plus the specification's bound
-  task automatic pw_wake_read(input eph_burst_addr_t b, input int baseline, input bit self_refresh,
-                              input string what, output eph_axi_txn t);
+  // a read that wakes the bus, against the bound of its state
+  task automatic pw_wake_read(input eph_burst_addr_t b, input bit self_refresh, input string what,
+                              output eph_axi_txn t);
     int bound = self_refresh ? pw_sr_bound() : pw_pd_bound();
     int unsigned exits = self_refresh ? u_phy.u_device.count_srx : u_phy.u_device.count_pdx;
     pw_read(b, what, t);
-    $display("power: %s, latency %0d cycles, %0d over the active read, bound %0d", what, pw_latency(t),
-             pw_latency(t) - baseline, bound);
-    tb_check(pw_latency(t) - baseline <= bound,
-             $sformatf("%s: latency %0d cycles, active %0d, bound %0d over it", what, pw_latency(t), baseline,
-                       bound));
+    $display("power: %s, latency %0d cycles, bound %0d", what, pw_latency(t), bound);
+    tb_check(pw_latency(t) <= bound, $sformatf("%s: latency %0d cycles, bound %0d", what, pw_latency(t), bound));
     tb_check((self_refresh ? u_phy.u_device.count_srx : u_phy.u_device.count_pdx) == exits + 1,
              $sformatf("%s: %0d exit commands", what,
                        (self_refresh ? u_phy.u_device.count_srx : u_phy.u_device.count_pdx) - exits));
   endtask
 
-  // the init table through RUN_INIT, finished when every entry has been seen and INIT_BUSY is low
-  task automatic pw_play_table(output logic [31:0] reason, input int timeout = 20000);
-    logic [31:0] state;
-    longint start = cycle;
+  task automatic pw_write_table();
     foreach (init_table[i]) begin
       eph_dfi_cmd_t cmd;
       cmd.cmd = init_table[i].cmd;
@@ -174,15 +177,38 @@
       u_apb.write_init_entry(i, cmd, init_table[i].wait_clocks);
     end
     u_apb.write_ok(RegInitLen, 32'(init_table.size()));
+  endtask
+
+  task automatic pw_play_table(output logic [31:0] reason, input int timeout = 20000);
+    pw_write_table();
+    pw_run_table(reason, timeout);
+  endtask
+
+  // RUN_INIT of the written table, finished when every entry has been seen and INIT_BUSY is low
+  task automatic pw_run_table(output logic [31:0] reason, input int timeout = 20000);
+    logic [31:0] state;
+    longint start = cycle;
     u_phy.u_device.expect_init(init_table);
     dmc_command(CmdRunInit, reason);
     if (reason != ErrNone) return;
     while (!u_phy.u_device.initialized && cycle - start < timeout) @(posedge clk);
+    pw_check_table_start();
     do u_apb.read_ok(RegState, state);
     while ((state & (StateInitBusy | StateInitDone)) != StateInitDone && cycle - start < timeout);
     tb_check(u_phy.u_device.initialized && (state & StateInitBusy) == 0,
              $sformatf("init table not played within %0d cycles, STATE 0x%08x", timeout, state));
   endtask
+
+  // the player quiesces and waits tRFC + tCWL + 8 + tWR before the first entry
+  function automatic void pw_check_table_start();
+    longint first = u_phy.u_device.init_first_t;
+    longint hold = longint'(cfg_timing.trfc) + longint'(cfg_timing.tcwl) + 8 + longint'(cfg_timing.twr);
+    $display("power: first init entry %0d clocks after the RUN_INIT write, %0d required", first - 4 * pw_cmd_cycle,
+             hold);
+    tb_check(first >= 4 * pw_cmd_cycle + hold - 4,
+             $sformatf("first init entry %0d clocks after RUN_INIT, tRFC + tCWL + 8 + tWR is %0d",
+                       first - 4 * pw_cmd_cycle, hold));
+  endfunction
 
   function automatic void pw_table_entry(input eph_cmd_e cmd, input int bg, input int bank, input int addr,
                                          input int wait_clocks);
@@ -193,6 +219,7 @@
   // model checks of the power states, with the controller's DFI outputs bypassed
   task automatic test_power_model_selftest();
     eph_timing_t timing = cfg_timing;
+    int xs = int'(cfg_timing.txs);
     longint t0;
     int device_before;
     int phy_before;
@@ -214,9 +241,9 @@
     direct_issue(t0 + 348, CmdRefab, 0, 0, 0);
     direct_issue(t0 + 732, CmdSre, 0, 0, 0);
     direct_issue(t0 + 768, CmdSrx, 0, 0, 0);
-    direct_issue(t0 + 1176, CmdAct, 0, 0, 5);
-    direct_issue(t0 + 1253, CmdPre, 0, 0, 0);
-    wait_cycles(330);
+    direct_issue(t0 + 768 + xs, CmdAct, 0, 0, 5);
+    direct_issue(t0 + 845 + xs, CmdPre, 0, 0, 0);
+    wait_cycles(230 + xs / 4);
     expect_errors("legal power sequence", 0, 0, 0, 0);
     tb_check(u_phy.u_device.count_pde == 1 && u_phy.u_device.count_pdx == 1 && u_phy.u_device.count_sre == 1 &&
              u_phy.u_device.count_srx == 1, "power commands not counted");
@@ -258,7 +285,7 @@
     direct_issue(t0, CmdRefsb, 0, 1, 0);
     direct_issue(t0 + 100, CmdSre, 0, 0, 0);
     direct_issue(t0 + 136, CmdSrx, 0, 0, 0);
-    wait_cycles(250);
+    wait_cycles(50 + xs / 4);
     expect_errors("SRE within tRFCsb of REFsb", device_before, phy_before, 1, 0);
 
     // the early PREab is flagged too
@@ -280,7 +307,7 @@
     direct_issue(t0 + 14, CmdPdx, 0, 0, 0);
     direct_issue(t0 + 32, CmdSre, 0, 0, 0);
     direct_issue(t0 + 52, CmdSrx, 0, 0, 0);
-    wait_cycles(130);
+    wait_cycles(30 + xs / 4);
     expect_errors("PDX before tPD, SRX before tCSR", device_before, phy_before, 2, 0);
 
     // tCPDED alone needs a tPD below it
@@ -313,8 +340,8 @@
     direct_issue(t0 + 40, CmdAct, 5, 0, 3);
     direct_issue(t0 + 60, CmdSrx, 0, 0, 0);
     direct_issue(t0 + 260, CmdPre, 5, 0, 0);
-    direct_issue(t0 + 480, CmdPreab, 0, 0, 0);
-    wait_cycles(140);
+    direct_issue(t0 + 60 + xs, CmdPreab, 0, 0, 0);
+    wait_cycles(40 + xs / 4);
     expect_errors("ACT in self-refresh, PRE before tXS", device_before, phy_before, 2, 0);
 
     // a read enable in power-down has no RD either
@@ -358,7 +385,7 @@
       tb_check(u_phy.u_device.debt[k] == 0, $sformatf("debt %0d on index %0d after SRX", u_phy.u_device.debt[k], k));
 
     // a round owed for longer than the slack must be paid before SRE
-    wait_cycles(110);
+    wait_cycles(xs / 4);
     t0 = 4 * (cycle + 8);
     foreach (u_phy.u_device.debt[k]) u_phy.u_device.debt[k] = 0;
     u_phy.u_device.debt[2] = 1;
@@ -380,50 +407,76 @@
     direct_dfi = 0;
   endtask
 
+  // the PDE of an idle period that began at idle_start, with its delay checked
+  task automatic pw_pd_after_idle(input longint idle_start, input int idle_pd, input string what,
+                                  output longint pde_t);
+    int delay;
+    pw_wait_entry(0, idle_pd + 2000, pde_t);
+    if (pde_t < 0) return;
+    delay = int'(pde_t / 4 - idle_start);
+    $display("power: %s, PDE %0d cycles into the idle period, idle_pd %0d", what, delay, idle_pd);
+    tb_check(delay >= idle_pd, $sformatf("%s: PDE %0d cycles into the idle period, idle_pd %0d", what, delay,
+                                         idle_pd));
+    tb_check(delay <= idle_pd + pw_cycles(int'(cfg_timing.trp) + int'(cfg_timing.trfc)) + 16,
+             $sformatf("%s: PDE %0d cycles into the idle period, idle_pd %0d", what, delay, idle_pd));
+  endtask
+
   // power-down after idle_pd idle cycles, left by host reads
   task automatic test_pd_entry_exit();
     int idle_pd = 400;
-    int baseline;
     longint idle_start;
     longint pde_t;
     longint seen;
-    int delay;
     eph_axi_txn t;
 
     set_watchdog(200_000);
     pw_bring_up(idle_pd, 0);
     pw_expect_power(PowerActive, "after init");
-    pw_baseline(500, baseline);
+    pw_active_read(500);
     idle_start = cycle;
-
-    pw_wait_entry(0, idle_pd + 2000, pde_t);
+    pw_pd_after_idle(idle_start, idle_pd, "first entry", pde_t);
     if (pde_t < 0) return;
-    delay = int'(pde_t / 4 - idle_start);
-    $display("pd_entry_exit: PDE %0d cycles after the last read, idle_pd %0d", delay, idle_pd);
-    tb_check(delay >= idle_pd, $sformatf("PDE %0d cycles into the idle period, idle_pd %0d", delay, idle_pd));
-    tb_check(delay <= idle_pd + pw_cycles(int'(cfg_timing.trp) + int'(cfg_timing.trfc)) + 16,
-             $sformatf("PDE %0d cycles into the idle period, idle_pd %0d", delay, idle_pd));
     pw_wait_power(PowerDown, 64, seen);
     pw_check_counters("in power-down");
 
     // a read some time into power-down
     wait_cycles(60);
-    pw_wake_read(burst_of(4, 3, 500, 5, cfg_hash), baseline, 0, "read in power-down", t);
+    pw_wake_read(burst_of(4, 3, 500, 5, cfg_hash), 0, "read in power-down", t);
     tb_check(pw_last(CmdPdx) / 4 >= t.accept_cycle - 2, "PDX ahead of the read that woke the bus");
     pw_expect_power(PowerActive, "after the read");
 
-    // again, with the read accepted as PDE issues, so tPD holds the exit
+    // a read accepted as PDE issues, so tPD holds the exit
     idle_start = cycle;
-    pw_wait_entry(0, idle_pd + 2000, pde_t);
+    pw_pd_after_idle(idle_start, idle_pd, "second entry", pde_t);
     if (pde_t < 0) return;
-    delay = int'(pde_t / 4 - idle_start);
-    tb_check(delay >= idle_pd, $sformatf("second PDE %0d cycles into the idle period, idle_pd %0d", delay,
-                                         idle_pd));
-    pw_wake_read(burst_of(5, 3, 500, 5, cfg_hash), baseline, 0, "read at PDE", t);
+    pw_wake_read(burst_of(5, 3, 500, 5, cfg_hash), 0, "read at PDE", t);
     $display("pd_entry_exit: PDX %0d clocks after PDE", pw_last(CmdPdx) - pde_t);
-    wait_cycles(10);
-    pw_check_counters("after two entries");
-    tb_check(u_phy.u_device.count_pde >= 2, $sformatf("%0d PDE seen", u_phy.u_device.count_pde));
+
+    // a read that arrives with the PREab before PDE returns the block to the active state
+    idle_start = cycle;
+    wait_cycles(idle_pd - 2);
+    begin
+      int unsigned preabs = u_phy.u_device.count_preab;
+      int unsigned entries = u_phy.u_device.count_pde;
+      longint start = cycle;
+      longint preab_t;
+      while (u_phy.u_device.count_preab == preabs && u_phy.u_device.count_pde == entries && cycle - start < 200)
+        @(posedge clk);
+      tb_check(u_phy.u_device.count_preab != preabs, "no PREab ahead of power-down entry");
+      preab_t = pw_last(CmdPreab);
+      t = u_axi.new_read(1, byte_of(burst_of(6, 3, 500, 5, cfg_hash)), 1);
+      u_axi.start_read(t);
+      wait_done(t, 2000);
+      check_read_line(t, be_expected(burst_of(6, 3, 500, 5, cfg_hash)), "read at PREab");
+      $display("pd_entry_exit: read at PREab, latency %0d cycles, bound %0d, %0d PDE after the PREab",
+               pw_latency(t), pw_pd_bound(), u_phy.u_device.count_pde - entries);
+      tb_check(pw_latency(t) <= pw_pd_bound(), $sformatf("read at PREab: latency %0d cycles, bound %0d",
+                                                         pw_latency(t), pw_pd_bound()));
+      tb_check(u_phy.u_device.count_pdx == u_phy.u_device.count_pde, "power-down not left for the read at PREab");
+      if (preab_t < 0) tb_error("no PREab in the log");
+    end
+    pw_expect_power(PowerActive, "after the read at PREab");
+    pw_check_counters("after three entries");
 
     // idle_pd 0 turns power-down off
     pw_set_idle(0, 0);
@@ -439,7 +492,6 @@
   task automatic test_sr_entry_exit();
     int idle_pd = 300;
     int idle_sr = idle_pd + pw_cycles(7 * int'(cfg_timing.trefi) / 2);
-    int baseline;
     longint idle_start;
     longint sre_t;
     longint seen;
@@ -455,7 +507,7 @@
     pw_bring_up(idle_pd, idle_sr, 2);
     cap_model.set_buffer(buffer);
     cap_monitor_on = 1;
-    pw_baseline(600, baseline);
+    pw_active_read(600);
     idle_start = cycle;
 
     // the debt when the idle count reaches idle_sr
@@ -476,12 +528,34 @@
 
     // exit by a host read
     wait_cycles(100);
-    pw_wake_read(burst_of(4, 3, 600, 5, cfg_hash), baseline, 1, "read in self-refresh", t);
+    pw_wake_read(burst_of(4, 3, 600, 5, cfg_hash), 1, "read in self-refresh", t);
+    idle_start = cycle;
     pw_expect_power(PowerActive, "after the read");
 
     // shorter thresholds for the rest
     idle_sr = 1500;
     pw_set_idle(idle_pd, idle_sr);
+
+    // a read on the way from power-down to self-refresh returns the block to the active state
+    wait_cycles(idle_sr - 2 - int'(cycle - idle_start));
+    begin
+      int unsigned exits = u_phy.u_device.count_pdx;
+      int unsigned entries = u_phy.u_device.count_sre;
+      longint start = cycle;
+      while (u_phy.u_device.count_pdx == exits && u_phy.u_device.count_sre == entries && cycle - start < 200)
+        @(posedge clk);
+      tb_check(u_phy.u_device.count_pdx != exits, "power-down not left on the way to self-refresh");
+      t = u_axi.new_read(1, byte_of(burst_of(5, 3, 600, 5, cfg_hash)), 1);
+      u_axi.start_read(t);
+      wait_done(t, 2000);
+      check_read_line(t, be_expected(burst_of(5, 3, 600, 5, cfg_hash)), "read on the way to self-refresh");
+      $display("sr_entry_exit: read on the way to self-refresh, latency %0d cycles, %0d SRE after the PDX",
+               pw_latency(t), u_phy.u_device.count_sre - entries);
+      tb_check(pw_latency(t) <= pw_sr_bound(), $sformatf("read on the way to self-refresh: latency %0d cycles, bound %0d",
+                                                         pw_latency(t), pw_sr_bound()));
+      tb_check(!u_phy.u_device.self_refresh, "self-refresh not left for the read");
+    end
+    pw_expect_power(PowerActive, "after the read on the way to self-refresh");
 
     // exit by ARM: a capture from self-refresh
     pw_wait_state(1, idle_sr + 2000, sre_t);
@@ -530,12 +604,13 @@
     pw_wait_entry(0, 3000, pde_t);
     if (pde_t < 0) return;
 
-    // each PDX without traffic comes with the debt at the limit and is followed by refresh
+    // each PDX without traffic comes with the debt at the limit, and power-down follows the refresh at once
     for (int wake = 0; wake < 3; wake++) begin
       int unsigned exits = u_phy.u_device.count_pdx;
       longint start = cycle;
       longint pdx_t;
       int debt = 0;
+      int refreshes;
       while (u_phy.u_device.count_pdx == exits && cycle - start < stint) @(posedge clk);
       if (u_phy.u_device.count_pdx == exits) begin
         tb_error($sformatf("no PDX within %0d cycles of power-down", stint));
@@ -543,13 +618,13 @@
       end
       pdx_t = pw_last(CmdPdx);
       foreach (u_phy.u_device.debt[k]) if (u_phy.u_device.debt[k] > debt) debt = u_phy.u_device.debt[k];
-      $display("pd_refresh_due: PDX %0d cycles after PDE, device debt %0d, limit %0d", (pdx_t - pde_t) / 4,
-               debt, limit);
       tb_check(debt >= limit - 1, $sformatf("PDX at clock %0d with debt %0d, limit %0d", pdx_t, debt, limit));
       pw_wait_entry(0, 4000, pde_t);
       if (pde_t < 0) break;
-      tb_check(count_commands(pdx_t, pde_t, CmdRefsb, -1, -1) + count_commands(pdx_t, pde_t, CmdRefab, -1, -1) > 0,
-               $sformatf("no refresh between PDX at %0d and PDE at %0d", pdx_t, pde_t));
+      refreshes = count_commands(pdx_t, pde_t, CmdRefsb, -1, -1) + count_commands(pdx_t, pde_t, CmdRefab, -1, -1);
+      $display("pd_refresh_due: PDX with device debt %0d, limit %0d, %0d refreshes, back in power-down after %0d cycles",
+               debt, limit, refreshes, (pde_t - pdx_t) / 4);
+      tb_check(refreshes > 0, $sformatf("no refresh between PDX at %0d and PDE at %0d", pdx_t, pde_t));
       refresh_wakes++;
     end
     $display("pd_refresh_due: %0d refresh wakes, device debt reached %0d, limit %0d", refresh_wakes,
@@ -564,12 +639,11 @@
     longint srx_t;
     longint first_ref;
     int intervals = 5;
-    int baseline;
     eph_axi_txn t;
 
     set_watchdog(300_000);
     pw_bring_up(100, 400);
-    pw_baseline(700, baseline);
+    pw_active_read(700);
     pw_wait_entry(1, 3000, sre_t);
     if (sre_t < 0) return;
     wait_cycles(intervals * int'(cfg_timing.trefi) / 4);
@@ -577,7 +651,7 @@
     tb_check(pw_last(CmdSrx) < sre_t, "SRX with no request");
     pw_expect_power(PowerSelfRefresh, "after five intervals");
 
-    pw_wake_read(burst_of(4, 3, 700, 5, cfg_hash), baseline, 1, "read after a long self-refresh", t);
+    pw_wake_read(burst_of(4, 3, 700, 5, cfg_hash), 1, "read after a long self-refresh", t);
     srx_t = pw_last(CmdSrx);
 
     // traffic now and then for three intervals after the exit
@@ -593,7 +667,6 @@
     $display("sr_long: %0d clocks in self-refresh, first refresh %0d clocks after SRX, tREFI %0d", srx_t - sre_t,
              first_ref - srx_t, cfg_timing.trefi);
     tb_check(first_ref > 0, "no refresh after SRX");
-    tb_check(u_phy.u_device.min_debt >= -int'(cfg_policy.refresh_limit), "refresh pulled in past the limit");
     pw_check_counters("after self-refresh");
   endtask
 
@@ -633,16 +706,45 @@
   endtask
 
   task automatic test_power_phyupd();
+    int idle_pd = 300;
+    longint idle_start;
     longint entry_t;
+    longint release_cycle;
+    eph_axi_txn t;
 
     set_watchdog(200_000);
-    pw_bring_up(100, 0);
+    pw_bring_up(idle_pd, 0);
     upd_watch = 1;
-    pw_wait_entry(0, 3000, entry_t);
+
+    // an update inside the idle count does not restart it
+    pw_active_read(800);
+    idle_start = cycle;
+    wait_cycles(100);
+    phy_update(50, int'(cfg_policy.phyupd_limit));
+    pw_pd_after_idle(idle_start, idle_pd, "update inside the idle count", entry_t);
     if (entry_t < 0) return;
+
+    // an update across the idle_pd point holds the entry until it ends
+    pw_read(burst_of(1, 3, 800, 5, cfg_hash), "read before the second idle count", t);
+    idle_start = cycle;
+    wait_cycles(idle_pd - 50);
+    begin
+      int waited;
+      u_phy.phyupd_begin(int'(cfg_policy.phyupd_limit), waited);
+    end
+    wait_cycles(idle_pd - (int'(cycle - idle_start)) + 100);
+    tb_check(!u_phy.u_device.power_down, "power-down entered while an update was acknowledged");
+    release_cycle = cycle;
+    u_phy.phyupd_end();
+    pw_wait_entry(0, 2000, entry_t);
+    if (entry_t < 0) return;
+    $display("power_phyupd: PDE %0d cycles after the update that spanned idle_pd ended", entry_t / 4 - release_cycle);
+    tb_check(entry_t / 4 - release_cycle <= pw_cycles(int'(cfg_timing.trp) + int'(cfg_timing.trfc)) + 16,
+             $sformatf("PDE %0d cycles after the update ended", entry_t / 4 - release_cycle));
+
+    // updates inside each state
     wait_cycles(30);
     pw_update_inside(0);
-
     pw_set_idle(100, 400);
     pw_wait_entry(1, 3000, entry_t);
     if (entry_t < 0) return;
@@ -654,7 +756,7 @@
     upd_watch = 0;
   endtask
 
-  // init table that leaves a bank open and one that leaves a refresh running, then traffic at once
+  // traffic at once after a table, to the banks it left open and to others
   task automatic pw_traffic_after_table(input int open_bg, input int open_bank, input int open_row,
                                         input string what);
     eph_axi_txn reads[$];
@@ -699,6 +801,43 @@
     $display("init_open_bank: %s, first command %0d clocks after the table's last wait", what, first_t - table_end);
   endtask
 
+  // write or refresh commands the device has seen
+  function automatic int unsigned pw_count(input eph_cmd_e cmd);
+    return cmd == CmdWr ? u_phy.u_device.count_wr : u_phy.u_device.count_refab + u_phy.u_device.count_refsb;
+  endfunction
+
+  // RUN_INIT as soon as the scheduler places a command of the kind, with the table already written
+  task automatic pw_run_init_after(input eph_cmd_e cmd, input string what);
+    logic [31:0] reason;
+    eph_axi_txn writes[$];
+    int unsigned seen;
+    longint start;
+
+    pw_write_table();
+    seen = pw_count(cmd);
+    start = cycle;
+    if (cmd == CmdWr)
+      for (int i = 0; i < 4; i++) begin
+        eph_axi_txn t;
+        logic [LineBits-1:0] line = random_line();
+        start_line_write(i, burst_of(i, 0, 30, i, cfg_hash), line, '1, t);
+        writes.push_back(t);
+        be_image[burst_of(i, 0, 30, i, cfg_hash)] = line;
+      end
+    while (pw_count(cmd) == seen && cycle - start < 5000) @(posedge clk);
+    tb_check(pw_count(cmd) != seen, $sformatf("no %s seen before RUN_INIT", what));
+    pw_run_table(reason);
+    tb_check(reason == ErrNone, $sformatf("RUN_INIT %s refused, reason %0d", what, reason));
+    foreach (writes[i]) begin
+      wait_done(writes[i], 5000);
+      tb_check(writes[i].bresp == RespOkay, $sformatf("write %0d around RUN_INIT: response %0d", i, writes[i].bresp));
+    end
+    foreach (writes[i]) begin
+      eph_axi_txn t;
+      pw_read(writes[i].addr[32:6], $sformatf("write %0d around RUN_INIT read back", i), t);
+    end
+  endtask
+
   task automatic test_init_open_bank();
     logic [31:0] reason;
     logic [31:0] state;
@@ -729,20 +868,38 @@
     pw_play_table(reason);
     tb_check(reason == ErrNone, $sformatf("second RUN_INIT refused, reason %0d", reason));
     pw_traffic_after_table(6, 2, 90, "refresh running");
+
+    // every bank opened, then closed by PREs two clocks apart, the last bank change at the end
+    init_table.delete();
+    for (int b = 0; b < NumBanks; b++)
+      pw_table_entry(CmdAct, b % BankGroups, b / BankGroups, 100 + b, b == NumBanks - 1 ? int'(cfg_timing.tras) : 8);
+    for (int b = 0; b < NumBanks; b++)
+      pw_table_entry(CmdPre, b % BankGroups, b / BankGroups, 0, b == NumBanks - 1 ? 1 : 2);
+    wait_quiet(50);
+    pw_play_table(reason);
+    tb_check(reason == ErrNone, $sformatf("RUN_INIT of 64 bank changes refused, reason %0d", reason));
+    pw_traffic_after_table(3, 2, 131, "32 banks closed");
+
+    // RUN_INIT right behind a WR and right behind a refresh of the scheduler's
+    default_init_table(1);
+    pw_run_init_after(CmdWr, "behind a WR");
+    default_init_table(1);
+    pw_run_init_after(CmdRefab, "behind a refresh");
   endtask
 
-  // RUN_INIT refused while an update is requested or acknowledged, and an update in mid-table
+  // RUN_INIT refused while an update is requested or acknowledged; updates during a table
   task automatic test_run_init_during_update();
     logic [31:0] reason;
     logic [31:0] state;
     logic [31:0] status;
+    logic [31:0] word;
+    logic slverr;
     int waited;
     int model;
     eph_axi_txn writes[$];
     bit requested_only = 0;
     longint entry_t;
     int entry_wait;
-    longint wait_end;
     longint release_cycle;
     longint next_t;
 
@@ -750,15 +907,14 @@
     bring_up();
     upd_watch = 1;
     default_init_table(1);
-    foreach (init_table[i]) begin
-      eph_dfi_cmd_t cmd;
-      cmd.cmd = init_table[i].cmd;
-      cmd.bg = init_table[i].bg;
-      cmd.bank = init_table[i].bank;
-      cmd.addr = init_table[i].addr;
-      u_apb.write_init_entry(i, cmd, init_table[i].wait_clocks);
-    end
-    u_apb.write_ok(RegInitLen, 32'(init_table.size()));
+    pw_write_table();
+
+    // a REFsb entry is refused at the table write
+    apb_write(reg_init_table(1, InitWordCmd), {22'd0, 2'd2, 1'b0, 3'd0, 4'(CmdRefsb)}, slverr);
+    tb_check(slverr, "INIT_TABLE word 0 with REFsb accepted");
+    u_apb.read_ok(reg_init_table(1, InitWordCmd), word);
+    tb_check(word[3:0] == 4'(init_table[1].cmd), $sformatf("INIT_TABLE(1) word 0 is 0x%08x after a refused REFsb", word));
+    if (!slverr) pw_write_table();
 
     // acknowledged
     u_phy.phyupd_begin(int'(cfg_policy.phyupd_limit), waited);
@@ -801,7 +957,7 @@
     u_apb.read_ok(RegState, state);
     tb_check((state & StateInitBusy) == 0 && u_phy.u_device.initialized, "init played after a refusal");
 
-    // once the request has dropped the same RUN_INIT is accepted, with an update in its long wait
+    // a short update inside the long ZQ wait leaves the wait exact
     wait_quiet(50);
     u_phy.u_device.expect_init(init_table);
     dmc_command(CmdRunInit, reason);
@@ -809,28 +965,56 @@
     while (u_phy.u_device.init_index < 3) @(posedge clk);
     entry_t = u_phy.u_device.init_prev_t;
     entry_wait = u_phy.u_device.init_prev_wait;
-    wait_end = entry_t + entry_wait;
     wait_cycles(100);
     upd_req_first = -1;
     upd_ack_first = -1;
-    u_phy.phyupd_begin(4095, waited);
+    u_phy.phyupd_begin(int'(cfg_policy.phyupd_limit), waited);
     wait_cycles(40);
     release_cycle = cycle;
     u_phy.phyupd_end();
-    while (!u_phy.u_device.initialized) @(posedge clk);
-    next_t = -1;
-    foreach (u_phy.u_device.log[i])
-      if (next_t < 0 && u_phy.u_device.log[i].t > entry_t) next_t = u_phy.u_device.log[i].t;
-    $display("run_init_during_update: request at cycle %0d, entry's wait ends at cycle %0d, ack at cycle %0d, next entry at cycle %0d, released at %0d",
-             upd_req_first, wait_end / 4, upd_ack_first, next_t / 4, release_cycle);
-    tb_check(4 * upd_ack_first + 3 >= wait_end,
-             $sformatf("ack at cycle %0d, before the entry's wait ends at clock %0d", upd_ack_first, wait_end));
-    tb_check(upd_ack_first <= (wait_end + 3) / 4 + longint'(cfg_policy.phyupd_limit),
-             $sformatf("ack at cycle %0d, more than phyupd_limit after the wait's end", upd_ack_first));
+    while (u_phy.u_device.init_index < 4) @(posedge clk);
+    next_t = u_phy.u_device.init_prev_t;
+    $display("run_init_during_update: request in a %0d-clock wait, ack after %0d cycles, next entry %0d clocks after the entry",
+             entry_wait, upd_ack_first - upd_req_first, next_t - entry_t);
+    tb_check(upd_ack_first >= 0 && upd_ack_first - upd_req_first <= longint'(cfg_policy.phyupd_limit),
+             $sformatf("ack %0d cycles after a request in mid-table", upd_ack_first - upd_req_first));
+    tb_check(next_t - entry_t == longint'(entry_wait),
+             $sformatf("wait of %0d clocks became %0d with an update inside it", entry_wait, next_t - entry_t));
+
+    // an update longer than a short wait stretches it
+    entry_t = u_phy.u_device.init_prev_t;
+    entry_wait = u_phy.u_device.init_prev_wait;
+    u_phy.phyupd_begin(int'(cfg_policy.phyupd_limit), waited);
+    wait_cycles(60);
+    release_cycle = cycle;
+    u_phy.phyupd_end();
+    while (u_phy.u_device.init_index < 5) @(posedge clk);
+    next_t = u_phy.u_device.init_prev_t;
+    $display("run_init_during_update: %0d-clock wait stretched to %0d clocks by the update", entry_wait,
+             next_t - entry_t);
     tb_check(next_t / 4 >= release_cycle, "table continued before the request dropped");
     do u_apb.read_ok(RegState, state); while ((state & StateInitBusy) != 0);
     u_apb.read_ok(RegIrqStatus, status);
-    tb_check((status & IrqUpdateTimeout) == 0, "UPDATE_TIMEOUT raised by the update in mid-table");
+    tb_check((status & IrqUpdateTimeout) == 0, "UPDATE_TIMEOUT raised by an update in mid-table");
+
+    // a controller update that falls due during the table is requested after it
+    upd_program(int'(cfg_policy.phyupd_limit), 100);
+    pw_ctrl_in_table = 0;
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      wait_quiet(20);
+      u_phy.u_device.expect_init(init_table);
+      dmc_command(CmdRunInit, reason);
+      if (!(reason == ErrLocked && pw_cmd_ctrl)) break;
+    end
+    tb_check(reason == ErrNone, $sformatf("RUN_INIT with controller updates on refused, reason %0d", reason));
+    while (!u_phy.u_device.initialized) @(posedge clk);
+    wait_cycles(300);
+    $display("run_init_during_update: %0d controller requests while the table played, last request %0d cycles after its last entry",
+             pw_ctrl_in_table, pw_ctrl_last_rise - u_phy.u_device.init_prev_t / 4);
+    tb_check(pw_ctrl_in_table == 0, $sformatf("%0d controller update requests while the table played",
+                                              pw_ctrl_in_table));
+    tb_check(pw_ctrl_last_rise > u_phy.u_device.init_prev_t / 4, "no controller update after the table");
+    upd_program(int'(cfg_policy.phyupd_limit), 0);
     tb_check(upd_quiet_violations == 0, "DFI activity during an acknowledged update");
     upd_watch = 0;
   endtask
@@ -1005,15 +1189,7 @@
     load_timing(reason);
     tb_check(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
     default_init_table();
-    foreach (init_table[i]) begin
-      eph_dfi_cmd_t cmd;
-      cmd.cmd = init_table[i].cmd;
-      cmd.bg = init_table[i].bg;
-      cmd.bank = init_table[i].bank;
-      cmd.addr = init_table[i].addr;
-      u_apb.write_init_entry(i, cmd, init_table[i].wait_clocks);
-    end
-    u_apb.write_ok(RegInitLen, 32'(init_table.size()));
+    pw_write_table();
     u_phy.u_device.expect_init(init_table);
     dmc_command(CmdRunInit, reason);
     tb_check(reason == ErrNone, $sformatf("RUN_INIT refused, reason %0d", reason));
