@@ -201,7 +201,7 @@ module eph_ddr5_model
           if (debt[k] > refresh_limit)
             violation(next_tick, $sformatf("missed refresh of bank index %0d (debt %0d, limit %0d)%s",
                                            k, debt[k], refresh_limit,
-                                           power_down ? " in power-down" : ""));
+                                           power_down ? string'(" in power-down") : string'("")));
         end
         last_tick = next_tick;
       end

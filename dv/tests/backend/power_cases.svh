@@ -468,10 +468,12 @@
       u_axi.start_read(t);
       wait_done(t, 2000);
       check_read_line(t, be_expected(burst_of(6, 3, 500, 5, cfg_hash)), "read at PREab");
+      // the PREab may also close banks for a refresh, so the read may wait out tRFC as well
       $display("pd_entry_exit: read at PREab, latency %0d cycles, bound %0d, %0d PDE after the PREab",
-               pw_latency(t), pw_pd_bound(), u_phy.u_device.count_pde - entries);
-      tb_check(pw_latency(t) <= pw_pd_bound(), $sformatf("read at PREab: latency %0d cycles, bound %0d",
-                                                         pw_latency(t), pw_pd_bound()));
+               pw_latency(t), pw_pd_bound() + pw_cycles(int'(cfg_timing.trfc)), u_phy.u_device.count_pde - entries);
+      tb_check(pw_latency(t) <= pw_pd_bound() + pw_cycles(int'(cfg_timing.trfc)),
+               $sformatf("read at PREab: latency %0d cycles, bound %0d", pw_latency(t),
+                         pw_pd_bound() + pw_cycles(int'(cfg_timing.trfc))));
       tb_check(u_phy.u_device.count_pdx == u_phy.u_device.count_pde, "power-down not left for the read at PREab");
       if (preab_t < 0) tb_error("no PREab in the log");
     end
