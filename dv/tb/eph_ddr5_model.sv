@@ -55,6 +55,8 @@ module eph_ddr5_model
   eph_cmd_e init_prev_cmd;
   bit init_held = 0;
   longint init_first_t;
+  // commands before this clock are the scheduler's, still leaving its pipeline when RUN_INIT lands
+  longint init_after = Never;
 
   // refresh accounting per bank index
   bit refresh_running = 0;
@@ -127,6 +129,7 @@ module eph_ddr5_model
     init_index = 0;
     initialized = 0;
     init_held = 0;
+    init_after = Never;
     refresh_running = 0;
   endfunction
 
@@ -296,7 +299,7 @@ module eph_ddr5_model
     if (verbose) $display("%t ddr5: clock %0d %s bg%0d ba%0d 0x%05x", $time, t, cmd.name(), bg, bank, addr);
 
     // the block's own exit from a power state comes ahead of a table played from it
-    if (!initialized && !((cmd == CmdPdx || cmd == CmdSrx) && !init_expects(cmd)))
+    if (!initialized && t >= init_after && !((cmd == CmdPdx || cmd == CmdSrx) && !init_expects(cmd)))
       check_init(t, cmd, bg, bank, addr);
 
     // power states

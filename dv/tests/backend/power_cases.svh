@@ -184,12 +184,24 @@
     pw_run_table(reason, timeout);
   endtask
 
+  // RUN_INIT of the written table; commands placed up to two cycles after it are still the scheduler's
+  task automatic pw_start_table(output logic [31:0] reason);
+    bit was_initialized = u_phy.u_device.initialized;
+    bit was_running = u_phy.u_device.refresh_running;
+    u_phy.u_device.expect_init(init_table);
+    u_phy.u_device.init_after = 64'sh7fff_ffff_ffff_ffff;
+    dmc_command(CmdRunInit, reason);
+    u_phy.u_device.init_after = 4 * (pw_cmd_cycle + 2);
+    if (reason == ErrNone) return;
+    u_phy.u_device.initialized = was_initialized;
+    u_phy.u_device.refresh_running = was_running;
+  endtask
+
   // RUN_INIT of the written table, finished when every entry has been seen and INIT_BUSY is low
   task automatic pw_run_table(output logic [31:0] reason, input int timeout = 20000);
     logic [31:0] state;
     longint start = cycle;
-    u_phy.u_device.expect_init(init_table);
-    dmc_command(CmdRunInit, reason);
+    pw_start_table(reason);
     if (reason != ErrNone) return;
     while (!u_phy.u_device.initialized && cycle - start < timeout) @(posedge clk);
     pw_check_table_start();
@@ -937,14 +949,16 @@
         start_line_write(i, burst_of(i % 8, 1, 200 + i, i, cfg_hash), random_line(), '1, t);
         writes.push_back(t);
       end
-      foreach (writes[i]) wait_accepted(writes[i]);
-      wait_cycles(10 + 4 * attempt);
+      // the request and the RUN_INIT write start together just after a WR, whose data holds the ack back
+      begin
+        int unsigned wr_seen = u_phy.u_device.count_wr;
+        longint start = cycle;
+        while (u_phy.u_device.count_wr == wr_seen && cycle - start < 2000) @(posedge clk);
+      end
+      wait_cycles(attempt);
       fork
         u_phy.phyupd_begin(4095, waited);
-        begin
-          wait_cycles(2);
-          dmc_command(CmdRunInit, reason);
-        end
+        dmc_command(CmdRunInit, reason);
       join
       $display("run_init_during_update: RUN_INIT with request %0b and ack %0b: reason %0d", pw_cmd_req, pw_cmd_ack,
                reason);
@@ -961,8 +975,7 @@
 
     // a short update inside the long ZQ wait leaves the wait exact
     wait_quiet(50);
-    u_phy.u_device.expect_init(init_table);
-    dmc_command(CmdRunInit, reason);
+    pw_start_table(reason);
     tb_check(reason == ErrNone, $sformatf("RUN_INIT after the update refused, reason %0d", reason));
     while (u_phy.u_device.init_index < 3) @(posedge clk);
     entry_t = u_phy.u_device.init_prev_t;
@@ -1004,8 +1017,7 @@
     pw_ctrl_in_table = 0;
     for (int attempt = 0; attempt < 3; attempt++) begin
       wait_quiet(20);
-      u_phy.u_device.expect_init(init_table);
-      dmc_command(CmdRunInit, reason);
+      pw_start_table(reason);
       if (!(reason == ErrLocked && pw_cmd_ctrl)) break;
     end
     tb_check(reason == ErrNone, $sformatf("RUN_INIT with controller updates on refused, reason %0d", reason));
