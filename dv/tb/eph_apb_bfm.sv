@@ -106,6 +106,7 @@ module eph_apb_bfm
     write_ok(RegTRfc, {6'd0, t.trfcsb, 6'd0, t.trfc});
     write_ok(RegTRefi, {8'd0, t.trefsbrd, t.trefi});
     write_ok(RegTPd, {6'd0, t.txs, 8'd0, t.txp});
+    write_ok(RegTPower, {8'd0, t.tcpded, t.tcsr, t.tpd});
   endtask
 
   task automatic write_policy(input eph_timing_t t, input eph_policy_t p);
@@ -115,6 +116,7 @@ module eph_apb_bfm
     write_ok(RegBatchTime, {16'd0, p.batch_time});
     write_ok(RegIdle, {p.idle_sr, p.idle_pd});
     write_ok(RegUpdate, {p.ctrlupd_interval, 4'd0, p.phyupd_limit});
+    write_ok(RegCaptureAge, {20'd0, p.capture_age_cap});
   endtask
 
   task automatic write_buffer(input eph_buffer_cfg_t b);
