@@ -11,6 +11,7 @@
 `include "backend/reset_midtraffic.svh"
 `include "backend/update_cases.svh"
 `include "backend/model_cases.svh"
+`include "backend/power_cases.svh"
 
   `EPH_TEST(model_selftest)
   `EPH_TEST(register_smoke)
@@ -29,3 +30,13 @@
   `EPH_TEST(lookup_meets_issue)
   `EPH_TEST(forward_pin_count)
   `EPH_TEST(urgent_pair_one_bank)
+  `EPH_TEST(power_model_selftest)
+  `EPH_TEST(power_registers)
+  `EPH_TEST(pd_entry_exit)
+  `EPH_TEST(sr_entry_exit)
+  `EPH_TEST(pd_refresh_due)
+  `EPH_TEST(sr_long)
+  `EPH_TEST(power_phyupd)
+  `EPH_TEST(init_open_bank)
+  `EPH_TEST(run_init_during_update)
+  `EPH_TEST(reset_in_sr)
