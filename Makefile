@@ -61,13 +61,14 @@ test: test-unit test-top
 model:
 	model/run.sh $(BUILD)/model
 
-# formal: every task of every job must end in PASS; a job file with tasks gets one folder a task
+# formal: every task of every job must end in PASS; a job file with tasks gets one folder a task, and
+# its file list is relative to its own folder
 formal:
 	@mkdir -p $(BUILD)/formal
 	@for job in formal/*/*.sby; do \
 	  name=$$(basename $$job .sby); rm -rf $(BUILD)/formal/$$name $(BUILD)/formal/$${name}_*; \
 	  echo "formal: $$job"; \
-	  sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
+	  (cd $$(dirname $$job) && sby -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) > $(BUILD)/formal/$$name.log 2>&1 \
 	    || { tail -5 $(BUILD)/formal/$$name.log; echo "formal: $$job FAILED"; exit 1; }; \
 	  found=0; \
 	  for status in $(BUILD)/formal/$$name/status $(BUILD)/formal/$${name}_*/status; do \

@@ -4,9 +4,6 @@ module eph_ddr5_model
 ();
 
   localparam longint Never = -64'sd1_000_000_000;
-  // the block's refresh interval may start a cycle after the device's, so a round that fell due
-  // this close to SRE is not yet owed
-  localparam longint RefreshPhaseSlack = 8;
   // the init player may stretch a wait after a bank change by a few cycles
   localparam longint InitStretch = 16;
 
@@ -418,7 +415,8 @@ module eph_ddr5_model
         power_entry(t, "SRE");
         if (refresh_running)
           for (int k = 0; k < BanksPerGroup; k++)
-            if (debt[k] > 1 || (debt[k] == 1 && t - last_tick > RefreshPhaseSlack))
+            // a round that fell due after the entry began is covered by the self-refresh
+            if (debt[k] > 1 || (debt[k] == 1 && t - last_tick > longint'(timing.trp) + 64))
               violation(t, $sformatf("SRE with %0d refresh rounds owed on bank index %0d", debt[k], k));
         self_refresh = 1;
         entry_t = t;

@@ -18,8 +18,8 @@ memory_map
 opt -fast
 
 [files]
-rtl/eph_pkg.sv
-rtl/eph_merge_node.sv
-rtl/eph_merger.sv
-formal/merger/eph_merger_props.sv
-formal/merger/merger_formal.sv
+../../rtl/eph_pkg.sv
+../../rtl/eph_merge_node.sv
+../../rtl/eph_merger.sv
+eph_merger_props.sv
+merger_formal.sv

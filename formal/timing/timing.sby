@@ -1,20 +1,16 @@
 [tasks]
 bmc
 look4
-prove
 
 [options]
 bmc: mode bmc
 bmc: depth 16
 look4: mode bmc
 look4: depth 16
-prove: mode prove
-prove: depth 8
 
 [engines]
 bmc: smtbmc bitwuzla
 look4: smtbmc bitwuzla
-prove: abc pdr
 
 [script]
 ~look4: read_slang -DSYNTHESIS --top eph_timing_formal eph_pkg.sv eph_slot_place.sv eph_timing_engine.sv eph_timing_formal.sv

@@ -468,13 +468,16 @@
     idle_start = cycle;
     wait_cycles(idle_pd - 2);
     begin
+      bit any_open = 0;
       int unsigned preabs = u_phy.u_device.count_preab;
       int unsigned entries = u_phy.u_device.count_pde;
       longint start = cycle;
       longint preab_t;
+      // with every bank already closed the entry needs no PREab
+      foreach (u_phy.u_device.bank_open[i]) any_open |= u_phy.u_device.bank_open[i];
       while (u_phy.u_device.count_preab == preabs && u_phy.u_device.count_pde == entries && cycle - start < 200)
         @(posedge clk);
-      tb_check(u_phy.u_device.count_preab != preabs, "no PREab ahead of power-down entry");
+      tb_check(!any_open || u_phy.u_device.count_preab != preabs, "no PREab ahead of power-down entry");
       preab_t = pw_last(CmdPreab);
       t = u_axi.new_read(1, byte_of(burst_of(6, 3, 500, 5, cfg_hash)), 1);
       u_axi.start_read(t);

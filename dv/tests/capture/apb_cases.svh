@@ -91,7 +91,7 @@
   task automatic test_apb_errors();
     eph_ref_pkg::eph_ref_capture capture;
     eph_buffer_cfg_t buffer = cap_buffer(64'h3ff_ffc0, 128, 0, 0);
-    logic [11:0] unmapped[$] = '{12'h01c, 12'h03c, 12'h0a0, 12'h0fc, 12'h12c, 12'h13c, 12'h180,
+    logic [11:0] unmapped[$] = '{12'h01c, 12'h03c, 12'h0a8, 12'h0fc, 12'h12c, 12'h13c, 12'h188,
                                  12'h200, 12'h3fc};
     logic [31:0] word;
     logic [31:0] reason;
