@@ -153,11 +153,66 @@ fixed seed, except those marked as not yet written. The tests in
      - an urgent read and an urgent write to two rows of one bank (model
        finding M3)
      - forced mode held
+   * - r3_window
+     - a capture write held behind host row hits while more than 64 younger
+       capture writes complete: the committed pointer, read back to back,
+       never passes it, and capture goes on (review finding R3)
+     - tag window past 64 in flight
+   * - trigger_wrap_refresh
+     - the trigger record on the buffer wrap while a refresh is in its tRFC
+       window
+     - trigger at the wrap with a refresh running
+   * - all_ones_ts
+     - the reserved all-ones timestamp is an order error, an all-ones
+       heartbeat ends its stream, and the other streams merge without a
+       flush
+     - ended stream at every tree level
+   * - power_registers
+     - T_POWER and CAPTURE_AGE reset values and masks, the new LOAD_TIMING
+       refusals, STATE.POWER and the entry counters
+     - each new refusal
+   * - pd_entry_exit
+     - power-down after ``idle_pd`` idle cycles, exit by a host read with its
+       latency against the bound, a read at PDE and a read during the PREab
+     - work in each entry state
+   * - sr_entry_exit
+     - self-refresh after ``idle_sr`` with owed rounds paid first, exits by a
+       host read, ARM and RUN_INIT, and a capture from self-refresh
+     - each exit cause
+   * - pd_refresh_due
+     - the refresh debt reaching the limit in power-down wakes the bus, and
+       the block returns to power-down
+     - refresh wake
+   * - sr_long
+     - self-refresh over several tREFI with the device model's deadline
+       check across entry and exit
+     - refresh account restarted at SRX
+   * - power_phyupd
+     - a PHY update in power-down and in self-refresh, acknowledged within
+       ``phyupd_limit`` without an exit
+     - update in each power state
+   * - init_open_bank
+     - an init table that ends with a bank open and a REFab, followed at
+       once by host traffic
+     - bank event FIFO full, flush
+   * - run_init_during_update
+     - RUN_INIT refused during an update, a PHY update during a table, a
+       controller update held until a table ends, and a REFsb entry refused
+     - update in a table wait
+   * - reset_in_sr
+     - reset in self-refresh, then an APB access, an AXI request and a
+       record in the first cycle after release
+     - reset in a power state
 
 Unit testbenches
 ----------------
 
-The merger and the scheduler have testbenches of their own. The merger's
+The merger, the scheduler, the timing engine, and the power unit with the
+init player have testbenches of their own (``make test-unit``). The timing
+engine's places every command kind at look-ahead 3 and 4 against spacings
+computed from the timing set. The power unit's runs the power and refresh
+units against a scheduler stand-in, and the init player's checks bank
+events, the flush and updates during a table. The merger's
 drives 3 and 8 streams with random bounds and records and checks the output
 against a stable sort. The scheduler's drives the queue and refresh
 interfaces from a small queue model and checks every command against the
@@ -176,6 +231,9 @@ SymbiYosys proves at 3 streams and small widths (8-bit timestamps, FIFO depth
   output,
 * the timing engine's per-bank legality: no command is reported legal before
   its bank's timers allow it.
+* the timing engine's power spacings and the flush, at look-ahead 3 and 4,
+* the mode state machine: an urgent read hit is served within its bound, and
+  the mode never switches twice without a column command between.
 
 Each property is one expression, as the prover needs, and is also written as
 concurrent SVA and run in simulation. A bounded proof states its depth.
