@@ -331,14 +331,17 @@ enter the next batch reserve their banks, so their rows open inside the write
 phase. Writes past ``conflict_threshold`` reserve their banks at once during
 a read phase.
 
-As built, a reservation has a level: 2 for an urgent request, 1 for an aged
-request of the other mode. A bank reserved for another row takes column
-commands only from a reserving hit of at least the same level, and a
-reserving hit holds its row against the PRE of a reservation of at most its
-own level. When a read batch is ready at ``wm_low`` in Write, every unblocked
-read reserves its bank at level 1 (the batch reserves as one), and W2 waits
-for those rows. Among column candidates an urgent one goes before the oldest
-non-urgent one.
+As built, a reservation has a level: 3 for an urgent request, 2 for an aged
+request of the other mode, 1 for a read of a ready batch. When a read batch
+is ready at ``wm_low`` in Write, every unblocked read reserves its bank (the
+batch reserves as one), and W2 waits for those rows. A bank reserved for
+another row takes column commands only from a hit that outranks the
+reservation: an urgent reserving hit always, an aged reserving hit unless an
+urgent reservation waits, and any aged or reserving hit against a batch
+reservation. A reservation's PRE waits for reserving hits of at least its
+level, and a batch reservation's PRE also for aged hits of either mode, so a
+ready batch cannot close the row of an old write. Among column candidates an
+urgent one goes before the oldest non-urgent one.
 
 Two bounds are stated and checked by assertions and a proof at small queue
 sizes. The urgent bound: an urgent request that is a ready hit of the current

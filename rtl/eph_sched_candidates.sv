@@ -94,18 +94,27 @@ module eph_sched_candidates
   logic [NumBanks-1:0] wq_hit_bank;
   logic [NumBanks-1:0] wq_miss1_bank;
   logic [NumBanks-1:0] wq_miss2_bank;
+  logic [NumBanks-1:0] wq_miss3_bank;
+  logic [NumBanks-1:0] wq_hold3_bank;
+  logic [NumBanks-1:0] wq_senior_hit_bank;
   logic [NumBanks-1:0] wq_hold1_bank;
   logic [NumBanks-1:0] wq_hold2_bank;
   logic [NumBanks-1:0] rq_used_bank;
   logic [NumBanks-1:0] rq_hit_bank;
   logic [NumBanks-1:0] rq_miss1_bank;
   logic [NumBanks-1:0] rq_miss2_bank;
+  logic [NumBanks-1:0] rq_miss3_bank;
+  logic [NumBanks-1:0] rq_hold3_bank;
+  logic [NumBanks-1:0] rq_senior_hit_bank;
   logic [NumBanks-1:0] rq_hold1_bank;
   logic [NumBanks-1:0] rq_hold2_bank;
   logic [NumBanks-1:0] cur_used_bank;
   logic [NumBanks-1:0] cur_hit_bank;
   logic [NumBanks-1:0] all_miss1_bank;
   logic [NumBanks-1:0] all_miss2_bank;
+  logic [NumBanks-1:0] all_miss3_bank;
+  logic [NumBanks-1:0] all_hold3_bank;
+  logic [NumBanks-1:0] all_senior_hit_bank;
   logic [NumBanks-1:0] all_hold1_bank;
   logic [NumBanks-1:0] all_hold2_bank;
 
@@ -126,6 +135,9 @@ module eph_sched_candidates
   assign cur_hit_bank   = mode_write ? wq_hit_bank : rq_hit_bank;
   assign all_miss1_bank = wq_miss1_bank | rq_miss1_bank;
   assign all_miss2_bank = wq_miss2_bank | rq_miss2_bank;
+  assign all_miss3_bank = wq_miss3_bank | rq_miss3_bank;
+  assign all_hold3_bank = wq_hold3_bank | rq_hold3_bank;
+  assign all_senior_hit_bank = wq_senior_hit_bank | rq_senior_hit_bank;
   assign all_hold1_bank = wq_hold1_bank | rq_hold1_bank;
   assign all_hold2_bank = wq_hold2_bank | rq_hold2_bank;
 
@@ -152,14 +164,20 @@ module eph_sched_candidates
       .hit_bank(wq_hit_bank),
       .miss1_bank(wq_miss1_bank),
       .miss2_bank(wq_miss2_bank),
+      .miss3_bank(wq_miss3_bank),
       .hold1_bank(wq_hold1_bank),
       .hold2_bank(wq_hold2_bank),
+      .hold3_bank(wq_hold3_bank),
+      .senior_hit_bank(wq_senior_hit_bank),
       .cur_used_bank(cur_used_bank),
       .cur_hit_bank(cur_hit_bank),
       .all_miss1_bank(all_miss1_bank),
       .all_miss2_bank(all_miss2_bank),
+      .all_miss3_bank(all_miss3_bank),
       .all_hold1_bank(all_hold1_bank),
       .all_hold2_bank(all_hold2_bank),
+      .all_hold3_bank(all_hold3_bank),
+      .all_senior_hit_bank(all_senior_hit_bank),
       .col_cand(wq_col_cand),
       .row_cand(wq_row_cand),
       .row_class(wq_row_class),
@@ -190,14 +208,20 @@ module eph_sched_candidates
       .hit_bank(rq_hit_bank),
       .miss1_bank(rq_miss1_bank),
       .miss2_bank(rq_miss2_bank),
+      .miss3_bank(rq_miss3_bank),
       .hold1_bank(rq_hold1_bank),
       .hold2_bank(rq_hold2_bank),
+      .hold3_bank(rq_hold3_bank),
+      .senior_hit_bank(rq_senior_hit_bank),
       .cur_used_bank(cur_used_bank),
       .cur_hit_bank(cur_hit_bank),
       .all_miss1_bank(all_miss1_bank),
       .all_miss2_bank(all_miss2_bank),
+      .all_miss3_bank(all_miss3_bank),
       .all_hold1_bank(all_hold1_bank),
       .all_hold2_bank(all_hold2_bank),
+      .all_hold3_bank(all_hold3_bank),
+      .all_senior_hit_bank(all_senior_hit_bank),
       .col_cand(rq_col_cand),
       .row_cand(rq_row_cand),
       .row_class(rq_row_class),

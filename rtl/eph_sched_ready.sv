@@ -1,10 +1,13 @@
 // ready stage of one queue: each entry's next command and whether it is a candidate
 //
-// Reservation levels: an urgent request reserves at level 2, an aged request of the other mode
-// at level 1 while reserve_aged allows it. A bank reserved for another row takes column commands only from a reserving hit
-// of at least the same level, and its open row is held against a PRE only by a reserving hit of
-// at least the PRE's level. Requests of the other mode reserve only once the current phase has
-// issued a column command (switch_ok), so a switch's target hit keeps its row until then.
+// Reservation levels: 3 for an urgent request, 2 for an aged request of the other mode, 1 for a
+// read of a ready batch in Write (reserve_all). Requests of the other mode reserve only once the
+// current phase has issued a column command (switch_ok), so a switch's target hit keeps its
+// row until then. A bank reserved for another row takes column commands only from a hit that
+// outranks the reservation: an urgent reserving hit always, a level-2 reserving hit unless an
+// urgent reservation waits, and an aged or reserving hit against a batch reservation. A
+// reservation's PRE waits for reserving hits of at least its level, and a batch reservation's
+// PRE also for aged hits of either mode, so a ready batch cannot close the row of an old write.
 module eph_sched_ready
   import eph_pkg::*;
   import eph_sched_pkg::*;
@@ -35,16 +38,22 @@ module eph_sched_ready
     output logic [NumBanks-1:0] hit_bank,
     output logic [NumBanks-1:0] miss1_bank,
     output logic [NumBanks-1:0] miss2_bank,
+    output logic [NumBanks-1:0] miss3_bank,
     output logic [NumBanks-1:0] hold1_bank,
     output logic [NumBanks-1:0] hold2_bank,
+    output logic [NumBanks-1:0] hold3_bank,
+    output logic [NumBanks-1:0] senior_hit_bank,
 
     // summaries of both queues and of the current mode
     input logic [NumBanks-1:0] cur_used_bank,
     input logic [NumBanks-1:0] cur_hit_bank,
     input logic [NumBanks-1:0] all_miss1_bank,
     input logic [NumBanks-1:0] all_miss2_bank,
+    input logic [NumBanks-1:0] all_miss3_bank,
     input logic [NumBanks-1:0] all_hold1_bank,
     input logic [NumBanks-1:0] all_hold2_bank,
+    input logic [NumBanks-1:0] all_hold3_bank,
+    input logic [NumBanks-1:0] all_senior_hit_bank,
 
     output logic [Depth-1:0] col_cand,
     output logic [Depth-1:0] row_cand,
@@ -55,14 +64,19 @@ module eph_sched_ready
 
   logic [Depth-1:0][BankBits-1:0] bank;
   logic [Depth-1:0][BankIndexBits-1:0] index;
+  logic [Depth-1:0] level3;
+  logic [Depth-1:0] level2;
   logic [Depth-1:0] reserving;
+  logic [Depth-1:0] senior;
 
   always_comb begin
     for (int entry = 0; entry < Depth; entry++) begin
       bank[entry] = eph_bank_id(addr[entry].bg, addr[entry].bank);
       index[entry] = addr[entry].bank;
-      reserving[entry] = pending[entry] &&
-          ((urgent[entry] && (current || switch_ok)) || (!current && (reserve_all || (aged[entry] && reserve_aged))));
+      level3[entry] = pending[entry] && urgent[entry] && (current || switch_ok);
+      level2[entry] = pending[entry] && !current && aged[entry] && reserve_aged;
+      reserving[entry] = level3[entry] || level2[entry] || (pending[entry] && !current && reserve_all);
+      senior[entry] = pending[entry] && (aged[entry] || urgent[entry]);
     end
   end
 
@@ -71,18 +85,24 @@ module eph_sched_ready
     hit_bank   = '0;
     miss1_bank = '0;
     miss2_bank = '0;
+    miss3_bank = '0;
     hold1_bank = '0;
     hold2_bank = '0;
+    hold3_bank = '0;
+    senior_hit_bank = '0;
     for (int entry = 0; entry < Depth; entry++) begin
       if (pending[entry]) used_bank[bank[entry]] = 1'b1;
       if (pending[entry] && row_hit[entry]) hit_bank[bank[entry]] = 1'b1;
+      if (senior[entry] && row_hit[entry]) senior_hit_bank[bank[entry]] = 1'b1;
       if (reserving[entry] && !row_hit[entry]) begin
         miss1_bank[bank[entry]] = 1'b1;
-        if (urgent[entry]) miss2_bank[bank[entry]] = 1'b1;
+        if (level2[entry] || level3[entry]) miss2_bank[bank[entry]] = 1'b1;
+        if (level3[entry]) miss3_bank[bank[entry]] = 1'b1;
       end
       if (reserving[entry] && row_hit[entry]) begin
         hold1_bank[bank[entry]] = 1'b1;
-        if (urgent[entry]) hold2_bank[bank[entry]] = 1'b1;
+        if (level2[entry] || level3[entry]) hold2_bank[bank[entry]] = 1'b1;
+        if (level3[entry]) hold3_bank[bank[entry]] = 1'b1;
       end
     end
   end
@@ -99,10 +119,11 @@ module eph_sched_ready
       act_ok = !open && act_look[b] && !ref_pending_index[index[entry]];
       pre_ok = open && !row_hit[entry] && pre_look[b];
 
-      // a bank reserved for another row takes column commands only from a reserving hit of at
-      // least the same level
-      col_free = !all_miss1_bank[b] ||
-          (reserving[entry] && (urgent[entry] || !all_miss2_bank[b]));
+      // a bank reserved for another row takes column commands only from a hit that outranks
+      // the reservation
+      col_free = !all_miss1_bank[b] || level3[entry] ||
+          (!all_miss3_bank[b] && level2[entry]) ||
+          (!all_miss3_bank[b] && !all_miss2_bank[b] && (senior[entry] || reserving[entry]));
       ready_hit[entry] = pending[entry] && row_hit[entry] && open && col_free &&
           !ref_urgent_index[index[entry]];
       timed_hit[entry] = ready_hit[entry] && col_look[b];
@@ -110,10 +131,16 @@ module eph_sched_ready
 
       row_class[entry] = ClassOther;
       row_cand[entry]  = 1'b0;
-      if (reserving[entry]) begin
-        row_class[entry] = urgent[entry] ? ClassUrgent : ClassReserved;
-        row_cand[entry] = (act_ok && (urgent[entry] || !all_miss2_bank[b])) ||
-            (pre_ok && !all_hold2_bank[b] && (urgent[entry] || !all_hold1_bank[b]));
+      if (level3[entry]) begin
+        row_class[entry] = ClassUrgent;
+        row_cand[entry]  = act_ok || (pre_ok && !all_hold3_bank[b]);
+      end else if (level2[entry]) begin
+        row_class[entry] = ClassReserved;
+        row_cand[entry] = (act_ok && !all_miss3_bank[b]) || (pre_ok && !all_hold2_bank[b]);
+      end else if (reserving[entry]) begin
+        row_class[entry] = ClassReserved;
+        row_cand[entry] = (act_ok && !all_miss2_bank[b]) ||
+            (pre_ok && !all_hold1_bank[b] && !all_senior_hit_bank[b]);
       end else if (current) begin
         row_class[entry] = ClassCurrent;
         row_cand[entry] = pending[entry] && !all_miss1_bank[b] &&
