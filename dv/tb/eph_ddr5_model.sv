@@ -4,8 +4,8 @@ module eph_ddr5_model
 ();
 
   localparam longint Never = -64'sd1_000_000_000;
-  // the block's refresh interval may start a cycle after the device's, so a round that fell due
-  // this close to SRE is not yet owed
+  // a round that fell due this close to SRE is not counted as owed: the block's interval may start a
+  // cycle after the device's, and the round may fall due while the owed ones are paid
   localparam longint RefreshPhaseSlack = 8;
   // the init player may stretch a wait after a bank change by a few cycles
   localparam longint InitStretch = 16;
@@ -116,7 +116,10 @@ module eph_ddr5_model
     exit_delay = 0;
   endfunction
 
-  initial clear_state();
+  initial begin
+    clear_state();
+    if ($test$plusargs("ddr5_verbose")) verbose = 1;
+  end
 
   function automatic void set_timing(input eph_timing_t t, input int limit);
     timing = t;
@@ -197,6 +200,8 @@ module eph_ddr5_model
   function automatic void tick(input longint t);
     if (!refresh_running) return;
     while (t >= next_tick) begin
+      if (verbose) $display("%t ddr5: clock %0d refresh interval, debt %0d %0d %0d %0d%s", $time, next_tick,
+                            debt[0], debt[1], debt[2], debt[3], self_refresh ? string'(", frozen") : string'(""));
       if (!self_refresh) begin
         for (int k = 0; k < BanksPerGroup; k++) begin
           debt[k]++;
@@ -418,7 +423,7 @@ module eph_ddr5_model
         power_entry(t, "SRE");
         if (refresh_running)
           for (int k = 0; k < BanksPerGroup; k++)
-            if (debt[k] > 1 || (debt[k] == 1 && t - last_tick > RefreshPhaseSlack))
+            if (debt[k] > 1 || (debt[k] == 1 && t - last_tick > RefreshPhaseSlack + longint'(timing.trfc)))
               violation(t, $sformatf("SRE with %0d refresh rounds owed on bank index %0d", debt[k], k));
         self_refresh = 1;
         entry_t = t;

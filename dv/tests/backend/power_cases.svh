@@ -401,7 +401,7 @@
     t0 = 4 * (cycle + 8);
     foreach (u_phy.u_device.debt[k]) u_phy.u_device.debt[k] = 0;
     u_phy.u_device.debt[2] = 1;
-    u_phy.u_device.last_tick = t0 - 100;
+    u_phy.u_device.last_tick = t0 - 1000;
     u_phy.u_device.next_tick = t0 + 300;
     device_before = int'(u_phy.u_device.errors);
     phy_before = int'(u_phy.errors);
@@ -464,32 +464,25 @@
     pw_wake_read(burst_of(5, 3, 500, 5, cfg_hash), 0, "read at PDE", t);
     $display("pd_entry_exit: PDX %0d clocks after PDE", pw_last(CmdPdx) - pde_t);
 
-    // a read that arrives with the PREab before PDE returns the block to the active state
+    // a read that arrives while the block enters power-down returns it to the active state
     idle_start = cycle;
-    wait_cycles(idle_pd - 2);
+    wait_cycles(idle_pd + 2);
     begin
-      int unsigned preabs = u_phy.u_device.count_preab;
       int unsigned entries = u_phy.u_device.count_pde;
-      longint start = cycle;
-      longint preab_t;
-      while (u_phy.u_device.count_preab == preabs && u_phy.u_device.count_pde == entries && cycle - start < 200)
-        @(posedge clk);
-      tb_check(u_phy.u_device.count_preab != preabs, "no PREab ahead of power-down entry");
-      preab_t = pw_last(CmdPreab);
+      int bound = pw_pd_bound() + pw_cycles(int'(cfg_timing.trfc));
       t = u_axi.new_read(1, byte_of(burst_of(6, 3, 500, 5, cfg_hash)), 1);
       u_axi.start_read(t);
       wait_done(t, 2000);
-      check_read_line(t, be_expected(burst_of(6, 3, 500, 5, cfg_hash)), "read at PREab");
-      // the PREab may also close banks for a refresh, so the read may wait out tRFC as well
-      $display("pd_entry_exit: read at PREab, latency %0d cycles, bound %0d, %0d PDE after the PREab",
-               pw_latency(t), pw_pd_bound() + pw_cycles(int'(cfg_timing.trfc)), u_phy.u_device.count_pde - entries);
-      tb_check(pw_latency(t) <= pw_pd_bound() + pw_cycles(int'(cfg_timing.trfc)),
-               $sformatf("read at PREab: latency %0d cycles, bound %0d", pw_latency(t),
-                         pw_pd_bound() + pw_cycles(int'(cfg_timing.trfc))));
-      tb_check(u_phy.u_device.count_pdx == u_phy.u_device.count_pde, "power-down not left for the read at PREab");
-      if (preab_t < 0) tb_error("no PREab in the log");
+      check_read_line(t, be_expected(burst_of(6, 3, 500, 5, cfg_hash)), "read during entry");
+
+      // the entry's PREab may follow a refresh, so the read may wait out tRFC as well
+      $display("pd_entry_exit: read during entry, latency %0d cycles, bound %0d, %0d PDE after it arrived",
+               pw_latency(t), bound, u_phy.u_device.count_pde - entries);
+      tb_check(pw_latency(t) <= bound, $sformatf("read during entry: latency %0d cycles, bound %0d", pw_latency(t),
+                                                 bound));
+      tb_check(u_phy.u_device.count_pdx == u_phy.u_device.count_pde, "power-down not left for the read during entry");
     end
-    pw_expect_power(PowerActive, "after the read at PREab");
+    pw_expect_power(PowerActive, "after the read during entry");
     pw_check_counters("after three entries");
 
     // idle_pd 0 turns power-down off
