@@ -1265,7 +1265,7 @@ and the exit follows after tPD or tCSR.
 PDE and SRE are issued only with every bank closed, tRP after the PREab,
 tRFC or tRFCsb after the last refresh, and after the last write's data and
 tWR. A refresh round that falls due after the block has begun
-its entry to self-refresh, at most tRP + 64 clocks before SRE, may still be
+its entry to self-refresh, at most tRFC + 8 clocks before SRE, may still be
 owed at SRE, because the device refreshes every row itself from SRE on. The refresh interval keeps running in power-down. In self-refresh the
 refresh account is frozen, and at SRX the debt is zero, no round is open and
 the interval restarts, because the device has refreshed every row itself. The
