@@ -26,7 +26,7 @@ elab:
 
 # synth: full-size design at the slow corner, then each unit alone
 SYNTH_UNITS := eph_ingress eph_merger eph_trace_buffer eph_axi_port eph_write_queue eph_read_queue \
-  eph_scheduler eph_refresh eph_init_seq eph_data_path eph_regs
+  eph_scheduler eph_refresh eph_power eph_init_seq eph_data_path eph_regs
 ASAP7_LEFS := $(FLOW_HOME)/platforms/asap7/lef/asap7_tech_1x_201209.lef \
   $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(foreach m,$(ASAP7_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
