@@ -1298,7 +1298,10 @@ Reset
 Every register returns to its reset value and every queue, FIFO and
 outstanding transfer is discarded. A reset in the middle of traffic loses the
 outstanding AXI transfers without responses, and DRAM contents are undefined
-afterwards because refresh stops. From the first cycle after the synchronized
+afterwards because refresh stops. The block does not know the DRAM's state
+after a reset: a DRAM left in power-down or self-refresh stays there, and the
+firmware's init table must bring it out (for example with SRX) before RUN_INIT
+completes. From the first cycle after the synchronized
 release, APB accesses complete normally, AXI requests are accepted and
 answered SLVERR until init is done, and stream records are discarded until
 an ARM is accepted.
