@@ -23,20 +23,23 @@ a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
 ## Features
 
 - Eight stream ports without ready, each with a 64-record FIFO, order-error checks, loss episodes
-  with one loss marker each, and a heartbeat bound.
+  with one loss marker each, a heartbeat bound, and the all-ones timestamp reserved.
 - A pipelined tree of 2-way merge nodes that emits one record per cycle in stable
   (timestamp, stream) order.
 - A trace buffer manager with pre- and post-trigger accounting, stream and forced triggers, the
   exact trigger address, and a committed pointer that advances over the contiguous prefix of
-  completed capture writes.
+  completed capture writes, with a 256-tag window.
 - A 256-bit AXI4 subordinate (16 IDs, 32 reads and 16 writes outstanding, INCR and WRAP) with
   forwarding from the write data buffer.
-- A 64-entry write queue and a 32-entry read queue with XOR bank hashing and row-hit bits, an
-  FR-FCFS scheduler with read/write batching, conflict reservation and an age cap, and a timing
-  engine that places each command in the earliest legal DRAM clock of the four.
-- REFab and REFsb (fine-granularity mode) in rounds, with postponement and pull-in.
-- An init table player, PHY- and controller-initiated update handshakes, and APB registers with
-  counters and an interrupt. The C register header is `sw/include/eph_dmc_regs.h`.
+- A 64-entry write queue and a 32-entry read queue with XOR bank hashing, row-hit bits and a shared
+  entry status unit, capture writes urgent at their own age cap, an FR-FCFS scheduler with an
+  explicit read/write mode machine, reservations and an age cap in a four-stage select pipeline,
+  and a timing engine that places each command in the earliest legal DRAM clock of the four.
+- REFab and REFsb (fine-granularity mode) in rounds, steered away from capture's bank indices, with
+  postponement and pull-in; power-down and self-refresh after programmed idle times.
+- An init table player whose bank changes reach the scheduler's state, PHY- and
+  controller-initiated update handshakes, and APB registers with counters and an interrupt. The C
+  register header is `sw/include/eph_dmc_regs.h`.
 
 ## Layout
 
@@ -55,7 +58,8 @@ a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
 
 `make check` runs the checks of every landing: `lint`, `test`, `elab` and `mutants-ci` (the mutants
 of the units with testbenches of their own). CI calls it through `.ci/run`. Other targets are
-`coverage`, `formal`, `mutants` (every row), `model`, `synth`, `pnr`, `equiv` and `gate`.
+`coverage`, `formal`, `mutants` (every row), `test-long` (zero_loss on further seeds), `model`,
+`synth`, `pnr`, `equiv` and `gate`.
 
 ## Measured results
 
