@@ -333,7 +333,12 @@ other queue's ready hit takes exit 4 or 5.
 
 An urgent request whose bank is closed or open on another row takes the
 reservation of its bank, and its PRE and ACT go first among row commands
-(rule 4). It then becomes a ready hit and exit 1 fires. Reads reserve banks
+(rule 4). It then becomes a ready hit and exit 1 fires. An urgent read that
+is a ready hit holds Read until it has issued, so no exit of Read fires while
+one waits. Write is not held the same way, because capture writes turn urgent
+at ``capture_age_cap`` and would keep reads out of the bus. Without the hold,
+exit R1 followed W1 at once, and the urgent read and the capture write both
+waited past the urgent bound. Reads reserve banks
 only as one batch: in Write, reads past ``conflict_threshold`` that would
 enter the next batch reserve their banks, so their rows open inside the write
 phase. Writes past ``conflict_threshold`` reserve their banks at once during

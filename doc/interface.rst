@@ -1154,9 +1154,10 @@ no pending request (after reset, for example). So the mode never switches
 twice without a column command between, except away from an empty queue.
 Until the first column command of a phase, no PRE goes to a bank that holds a
 ready hit of the current mode, except the PRE of an urgent refresh, so the
-hit that allowed the switch survives it. While the current queue holds an
-urgent request, only an older urgent request of the other queue can switch
-the mode. With those, the mode switches on the first of these exits.
+hit that allowed the switch survives it. While an urgent read is a ready hit
+in Read, the mode does not switch. An urgent read in Write takes exit W1 even
+while urgent writes wait. With those, the mode switches on the first of these
+exits.
 
 .. list-table:: Mode exits
    :header-rows: 1

@@ -53,6 +53,7 @@ module eph_sched_mode
   logic batch_armed;
   logic mode_column;
   eph_mode_exit_e exit_next;
+  logic urgent_held;
 
   // A read batch is ready when batch_count reads wait or the oldest has waited batch_time. Reads
   // do not issue in Write, so the time since a read first waited in this write phase stands for
@@ -62,9 +63,17 @@ module eph_sched_mode
 
   assign mode_column = col_issue_valid && (col_issue_write == mode_write);
 
+  // An urgent read hit holds Read until it has issued. Exit R1 right behind W1 left both the
+  // urgent read and the capture write past the urgent bound, and reads aged past the latency
+  // limit. Write is not held the same way, because capture writes turn urgent at
+  // capture_age_cap and would then keep reads out for good.
+  assign urgent_held = !mode_write && read_urgent_hit;
+
   always_comb begin
     exit_next = ExitNone;
-    if (switch_ok && mode_write && read_hit) begin
+    if (urgent_held) begin
+      exit_next = ExitNone;
+    end else if (switch_ok && mode_write && read_hit) begin
       if (read_urgent_hit) exit_next = ExitW1;
       else if (batch_armed && (!read_miss || read_hit_count >= RqCountWidth'(policy.batch_count)))
         exit_next = ExitW2;
