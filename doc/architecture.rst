@@ -345,7 +345,11 @@ phase. Writes past ``conflict_threshold`` reserve their banks at once during
 a read phase.
 
 As built, a reservation has a level: 3 for an urgent request, 2 for an aged
-request of the other mode, 1 for a read of a ready batch. When a read batch
+request of the other mode, 1 for a read of a ready batch. An urgent write
+drops out of level 3 on a bank that an urgent read reserved in the previous
+cycle. A read turns urgent only at ``age_cap``, so it is nearly always older
+than the capture writes that ``capture_age_cap`` made urgent, and without
+this the stream of urgent capture writes kept the read's bank. When a read batch
 is ready at ``wm_low`` in Write, every unblocked read reserves its bank (the
 batch reserves as one), and W2 waits for those rows. A bank reserved for
 another row takes column commands only from a hit that outranks the

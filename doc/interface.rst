@@ -1143,7 +1143,8 @@ request of the other mode that has waited ``conflict_threshold`` cycles
 reserves its bank, and a request that has waited ``age_cap`` cycles (a
 capture write ``capture_age_cap`` cycles) is urgent. Urgent requests go
 before all others, among column commands as among row commands, and the
-oldest urgent request first.
+oldest urgent request of a queue first. A bank wanted by an urgent read and an
+urgent write goes to the read, one cycle after the read turned urgent.
 
 The mode is Read or Write. A ready hit is a pending, unblocked request whose
 bank is open on its row, whose bank is not reserved for another row and whose

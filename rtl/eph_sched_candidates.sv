@@ -130,6 +130,7 @@ module eph_sched_candidates
   logic [RqDepth-1:0] read_hits;
   logic [RqDepth-1:0] read_waits;
   logic [RqDepth-1:0] read_aged;
+  logic [NumBanks-1:0] read_urgent_bank;
 
   assign cur_used_bank  = mode_write ? wq_used_bank : rq_used_bank;
   assign cur_hit_bank   = mode_write ? wq_hit_bank : rq_hit_bank;
@@ -154,6 +155,7 @@ module eph_sched_candidates
       .reserve_aged(switch_ok),
       .reserve_all(1'b0),
       .block(pwr_hold),
+      .yield_bank(read_urgent_bank),
       .bank_open(bank_open),
       .col_look(wr_look),
       .act_look(act_look),
@@ -198,6 +200,7 @@ module eph_sched_candidates
       .reserve_aged(read_reserve),
       .reserve_all(read_batch_armed),
       .block(pwr_hold),
+      .yield_bank('0),
       .bank_open(bank_open),
       .col_look(rd_look),
       .act_look(act_look),
@@ -228,6 +231,14 @@ module eph_sched_candidates
       .ready_hit(rq_ready_hit),
       .timed_hit(rq_timed_hit)
   );
+
+  // An urgent read takes its bank ahead of urgent writes. A read turns urgent only at age_cap,
+  // so it is nearly always older than the capture writes that capture_age_cap made urgent. The
+  // mask is a cycle late, to keep the read summaries off the write queue's ready path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_urgent_bank <= '0;
+    else read_urgent_bank <= rq_miss3_bank | rq_hold3_bank;
+  end
 
   // Refresh. A REFsb waits only for the current mode's hits and reserving hits, because
   // other-mode hits would hold it, and every ACT to its index, until the next mode switch. A

@@ -25,6 +25,8 @@ module eph_sched_ready
     input logic reserve_aged,
     input logic reserve_all,
     input logic block,
+    // banks whose urgent reservation goes to the other queue
+    input logic [NumBanks-1:0] yield_bank,
 
     input logic [NumBanks-1:0] bank_open,
     input logic [NumBanks-1:0] col_look,
@@ -73,7 +75,8 @@ module eph_sched_ready
     for (int entry = 0; entry < Depth; entry++) begin
       bank[entry] = eph_bank_id(addr[entry].bg, addr[entry].bank);
       index[entry] = addr[entry].bank;
-      level3[entry] = pending[entry] && urgent[entry] && (current || switch_ok);
+      level3[entry] = pending[entry] && urgent[entry] && (current || switch_ok) &&
+          !yield_bank[bank[entry]];
       level2[entry] = pending[entry] && !current && aged[entry] && reserve_aged;
       reserving[entry] = level3[entry] || level2[entry] || (pending[entry] && !current && reserve_all);
       senior[entry] = pending[entry] && (aged[entry] || urgent[entry]);
