@@ -333,14 +333,23 @@ other queue's ready hit takes exit 4 or 5.
 
 An urgent request whose bank is closed or open on another row takes the
 reservation of its bank, and its PRE and ACT go first among row commands
-(rule 4). It then becomes a ready hit and exit 1 fires. Reads reserve banks
+(rule 4). It then becomes a ready hit and exit 1 fires. An urgent read that
+is a ready hit holds Read until it has issued, so no exit of Read fires while
+one waits. Write is not held the same way, because capture writes turn urgent
+at ``capture_age_cap`` and would keep reads out of the bus. Without the hold,
+exit R1 followed W1 at once, and the urgent read and the capture write both
+waited past the urgent bound. Reads reserve banks
 only as one batch: in Write, reads past ``conflict_threshold`` that would
 enter the next batch reserve their banks, so their rows open inside the write
 phase. Writes past ``conflict_threshold`` reserve their banks at once during
 a read phase.
 
 As built, a reservation has a level: 3 for an urgent request, 2 for an aged
-request of the other mode, 1 for a read of a ready batch. When a read batch
+request of the other mode, 1 for a read of a ready batch. An urgent write
+drops out of level 3 on a bank that an urgent read reserved in the previous
+cycle. A read turns urgent only at ``age_cap``, so it is nearly always older
+than the capture writes that ``capture_age_cap`` made urgent, and without
+this the stream of urgent capture writes kept the read's bank. When a read batch
 is ready at ``wm_low`` in Write, every unblocked read reserves its bank (the
 batch reserves as one), and W2 waits for those rows. A bank reserved for
 another row takes column commands only from a hit that outranks the
