@@ -1,5 +1,3 @@
-// ready stage: candidates of both queues, the refresh and the power request, registered for
-// the first select stage, and the summaries the mode state machine reads
 module eph_sched_candidates
   import eph_pkg::*;
   import eph_sched_pkg::*;

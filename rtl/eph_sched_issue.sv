@@ -1,5 +1,3 @@
-// select 3: the exact check against the bank state and the timing engine, and the DFI
-// output flops. A pick that fails the check becomes a bubble and its request stays queued.
 module eph_sched_issue
   import eph_pkg::*;
   import eph_sched_pkg::*;

@@ -1,11 +1,3 @@
-// read and write modes: the two-state machine of the architecture's "Modes and batches"
-//
-// The state names the queue whose ready hits take column commands. Every switch needs a ready
-// hit of the target and switch_ok, at least one column command of the current mode since the
-// last switch. From Write the exits are W1 urgent read hit, W2 write queue at wm_low with a read
-// batch ready, W3 no write pending and W4 no WR for ModeIdleCycles; from Read they are R1 urgent
-// write hit, R2 the batch counted at entry issued, R3 write queue at wm_high, R4 no read pending
-// and R5 no RD for ModeIdleCycles. The inputs are registered summaries of the ready stage.
 module eph_sched_mode
   import eph_pkg::*;
   import eph_sched_pkg::*;

@@ -1,11 +1,3 @@
-// select 1 and select 2: in-flight masks, age picks of the four classes, and the choice of one
-// column and one row command for select 3
-//
-// Pipeline positions, for a pick that select 1 makes in cycle t (it reaches the DFI in t + 3):
-// the ready stage behind it saw every command on the DFI up to t - 2. The commands it did not
-// see are masked: those on the DFI in t - 1, t and t + 1 by the per-entry masks that this module
-// registers in t - 1 from the DFI outputs, select 3 and select 2's choice, and the one on the
-// DFI in t + 2 by select 2 in t + 1, which drops a pick that meets select 3's command.
 module eph_sched_pick
   import eph_pkg::*;
   import eph_sched_pkg::*;
@@ -53,6 +45,12 @@ module eph_sched_pick
     output eph_col_pick_t s3_col,
     output eph_row_pick_t s3_row
 );
+
+  // Pipeline positions, for a pick that select 1 makes in cycle t (it reaches the DFI in t + 3):
+  // the ready stage behind it saw every command on the DFI up to t - 2. The commands it did not
+  // see are masked: those on the DFI in t - 1, t and t + 1 by the per-entry masks that this module
+  // registers in t - 1 from the DFI outputs, select 3 and select 2's choice, and the one on the
+  // DFI in t + 2 by select 2 in t + 1, which drops a pick that meets select 3's command.
 
   localparam int WqIndexWidth = $clog2(WqDepth);
   localparam int RqIndexWidth = $clog2(RqDepth);

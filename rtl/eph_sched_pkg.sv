@@ -1,4 +1,3 @@
-// types and bounds shared by the scheduler's units
 package eph_sched_pkg;
   import eph_pkg::*;
 

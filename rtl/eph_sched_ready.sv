@@ -1,13 +1,3 @@
-// ready stage of one queue: each entry's next command and whether it is a candidate
-//
-// Reservation levels: 3 for an urgent request, 2 for an aged request of the other mode, 1 for a
-// read of a ready batch in Write (reserve_all). Requests of the other mode reserve only once the
-// current phase has issued a column command (switch_ok), so a switch's target hit keeps its
-// row until then. A bank reserved for another row takes column commands only from a hit that
-// outranks the reservation: an urgent reserving hit always, a level-2 reserving hit unless an
-// urgent reservation waits, and an aged or reserving hit against a batch reservation. A
-// reservation's PRE waits for reserving hits of at least its level, and a batch reservation's
-// PRE also for aged hits of either mode, so a ready batch cannot close the row of an old write.
 module eph_sched_ready
   import eph_pkg::*;
   import eph_sched_pkg::*;
@@ -63,6 +53,15 @@ module eph_sched_ready
     output logic [Depth-1:0] ready_hit,
     output logic [Depth-1:0] timed_hit
 );
+
+  // Reservation levels: 3 for an urgent request, 2 for an aged request of the other mode, 1 for a
+  // read of a ready batch in Write (reserve_all). Requests of the other mode reserve only once the
+  // current phase has issued a column command (switch_ok), so a switch's target hit keeps its
+  // row until then. A bank reserved for another row takes column commands only from a hit that
+  // outranks the reservation: an urgent reserving hit always, a level-2 reserving hit unless an
+  // urgent reservation waits, and an aged or reserving hit against a batch reservation. A
+  // reservation's PRE waits for reserving hits of at least its level, and a batch reservation's
+  // PRE also for aged hits of either mode, so a ready batch cannot close the row of an old write.
 
   logic [Depth-1:0][BankBits-1:0] bank;
   logic [Depth-1:0][BankIndexBits-1:0] index;

@@ -1,9 +1,3 @@
-// age pick of one class of one queue, over select 1 and select 2
-//
-// Select 1 applies the in-flight mask, keeps the candidates of the highest priority class
-// present and reduces their age compare over blocks of Block entries: partial[e][k] says that
-// block k holds a kept candidate older than entry e. Select 2 ORs the blocks, so the entry
-// without an older kept candidate is the pick: the oldest candidate of the highest class.
 module eph_sched_select #(
     parameter int unsigned Depth = 64,
     parameter int unsigned ClassBits = 1,

@@ -1,8 +1,3 @@
-// The scheduler: a ready stage, three select stages and the DFI output flops. A pick made from
-// the ready stage of cycle c reaches the DFI in cycle c + 4, and the timing engine's readiness
-// looks four cycles ahead. The units are the ready stage (eph_sched_candidates), the first two
-// select stages (eph_sched_pick), the exact check and issue with the bank table
-// (eph_sched_issue) and the read and write modes (eph_sched_mode).
 module eph_scheduler
   import eph_pkg::*;
   import eph_sched_pkg::*;
