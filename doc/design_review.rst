@@ -5,10 +5,11 @@ The architecture was reviewed before design work began. The reviewers had
 only the requirements and the plan, and reported only faults they could show
 with a failing case. Every finding was fixed in the architecture, and the
 fixes are part of the interface and architecture documents. Every test
-named below runs in ``make test`` unless it is marked as not yet written.
-Two of them fail: zero_loss (records are still lost at the zero-loss load)
-and hit_conflict_latency (its stimulus misses two slots, while every measured
-latency is exact). Both are in the known issues.
+named below runs in ``make test``. Three of them fail and are in the known
+issues: zero_loss and zero_loss_short (no record is lost, but host read
+latency exceeds the limit), hit_conflict_latency (its stimulus misses a slot,
+while every measured latency is exact) and urgent_pair_one_bank (case M3 is
+not built across both queues).
 
 First review
 ------------
@@ -47,10 +48,10 @@ First review
        of the new capture, so the committed pointer passes unwritten data.
      - high
      - A burst is handed over only while it is under 64 ahead of the
-       committed one. ARM waits for the previous capture's writes and clears
-       the bitmap.
-     - full_capture, rearm; ordering model (run, passes, and finds
-       both cases with the fix removed)
+       committed one (256 since the rework). ARM waits for the previous
+       capture's writes and clears the bitmap.
+     - full_capture, rearm, r3_window; ordering model (run, passes, and
+       finds both cases with the fix removed)
    * - R4
      - Normal-mode tREFI and tRFC with REFsb are illegal in DDR5, which
        allows REFsb only in FGR mode.
@@ -188,14 +189,14 @@ in the specification before RTL.
      - high
      - A lookup treats a write issuing in the same cycle as issued, and a
        pin on that edge keeps the entry.
-     - ordering model (run); lookup_meets_issue (planned, not yet written)
+     - ordering model (run); lookup_meets_issue
    * - M2
      - Two reads forward from one full-mask write. With a single pin bit the
        first copy unpins the entry, which is freed and reused before the
        second copy.
      - high
      - The pin is a count, and the entry is freed when it returns to zero.
-     - ordering model (run); forward_pin_count (planned, not yet written)
+     - ordering model (run); forward_pin_count
    * - M3
      - An urgent write and an urgent read to two rows of one bank take turns
        precharging each other's row, and the mode flips every cycle, so
@@ -205,7 +206,7 @@ in the specification before RTL.
      - A bank holds one reservation, the oldest urgent request first. The
        oldest urgent request decides the mode, which is held until its
        column command has issued.
-     - pipeline model (run); urgent_pair_one_bank (planned, not yet written)
+     - pipeline model (run); urgent_pair_one_bank (fails, see known issues)
 
 Review of the rework
 --------------------

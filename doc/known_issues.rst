@@ -15,13 +15,34 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - zero_loss (200,000 cycles) loses records and misses the read latency
-     - ZERO_LOSS_FIGURES
+     - No record is lost, but host reads wait up to ZL1_LAT cycles against
+       the 1,024-cycle limit (seed 1, ``make test``), and the scheduler's
+       urgent-bound assertion fires. Seeds 2 and 3 (``make test-long``):
+       ZL23_TEXT. Read phases are cut by capture writes that reach
+       ``capture_age_cap`` when the write queue is nearly full, and the
+       remaining reads then wait for the next drain to ``wm_low``. Two
+       attempts were made at this target in this revision, and the best
+       figures are the ones given here.
    * - zero_loss_short (20,000 cycles, seeds 1 to 5)
-     - ZERO_SHORT_FIGURES
+     - No record is lost on any seed. The read latency maximum is 1,619,
+       1,429, 1,184, 1,327 and 1,487 cycles on seeds 1 to 5 (``make test``),
+       over the 1,024-cycle limit, for the same reason.
    * - eph_sched_urgent_bound fires under load
-     - URGENT_BOUND_TEXT
+     - ``eph_sched_urgent_bound`` (an urgent ready hit of the current mode
+       with its timers met issues within 8 cycles) fires 3 to 30 times in
+       four of the five zero_loss_short seeds. In one traced case an urgent
+       write hit waited 14 cycles in Write while WRs to other banks issued.
+       Whether the look-ahead reports a column command legal that the exact
+       check then rejects (tCCD_L_WR in one bank group) or the pick is at
+       fault is not yet known.
    * - urgent_pair_one_bank
-     - URGENT_PAIR_TEXT
+     - An urgent read and an urgent write on two rows of one bank: the
+       younger urgent request is served first, and the older one after 49
+       and 54 cycles against the test's bound of 44. The scheduler orders
+       urgent requests within each queue only, and an urgent read wins a
+       contested bank. Serving the oldest urgent request across both queues
+       (protocol model case M3) needs the write-versus-read age order, which
+       is not built.
    * - hit_conflict_latency fails on slot coverage
      - Every measured hit is exactly 40 DRAM clocks and every conflict
        exactly 118, but with the four-stage select pipeline the test's
@@ -36,7 +57,9 @@ Failing tests and missed targets
        from registers on the same tree. The unit constraints need a virtual
        clock or larger minimum delays. Not rerun on this revision.
    * - mutant table on rewritten files
-     - MUTANT_TEXT
+     - Rows 8, 9, 15 and 16 left the table because the split of the
+       scheduler removed their lines, and rows 31 to 36 were drawn over the
+       current files. MUTANT_RUN_TEXT
    * - loss marker count of review R6
      - With the 8-slot resume rule, a 200-record burst against a half-rate
        drain gives three markers, not the one the review expected. The test
@@ -83,7 +106,12 @@ Checks not run in CI
    * - Check
      - Reason
    * - coverage
-     - COVERAGE_TEXT
+     - ``make coverage`` runs outside ``make check`` for its run time. On
+       the revision before the last scheduler changes it measured 97.8% of
+       RTL lines and 97.4% of branches, counting only the tests that passed
+       (eight failing runs were left out and named). The test plan's cover
+       points are not written as covergroups, so ``--coverage-user``
+       collects none.
    * - formal
      - ``make formal`` runs outside ``make check`` for its run time. The
        merger proof is bounded at depth 14 (12 with flush), the timing

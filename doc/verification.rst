@@ -50,7 +50,7 @@ Tests
 -----
 
 Every test below runs in ``make test`` from ``dv/tests/ci_tests.txt`` on a
-fixed seed, except those marked as not yet written. The tests in
+fixed seed. The tests in
 ``dv/tests/known_failing.txt`` fail and are listed in the known issues.
 
 .. list-table::
