@@ -15,10 +15,10 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - zero_loss (200,000 cycles) loses records and misses the read latency
-     - No record is lost, but host reads wait up to ZL1_LAT cycles against
+     - No record is lost, but host reads wait up to 1,720 cycles against
        the 1,024-cycle limit (seed 1, ``make test``), and the scheduler's
        urgent-bound assertion fires. Seeds 2 and 3 (``make test-long``):
-       ZL23_TEXT. Read phases are cut by capture writes that reach
+       61 and 10 records lost, read latency maxima of 1,527 and 1,621 cycles. Read phases are cut by capture writes that reach
        ``capture_age_cap`` when the write queue is nearly full, and the
        remaining reads then wait for the next drain to ``wm_low``. Two
        attempts were made at this target in this revision, and the best
@@ -59,7 +59,13 @@ Failing tests and missed targets
    * - mutant table on rewritten files
      - Rows 8, 9, 15 and 16 left the table because the split of the
        scheduler removed their lines, and rows 31 to 36 were drawn over the
-       current files. MUTANT_RUN_TEXT
+       current files. Of the new rows, 31, 32, 33 and 35
+       are killed, and 34 (the flush's rank read spacing shortened by six
+       clocks, which the timing engine testbench does not measure) and 36
+       (refresh ahead of an urgent request reversed, which
+       refresh_limit_midburst does not reach) survive and need tests. The
+       older rows of the units other than the ingress and merger were not
+       rerun on this revision (``make mutants``).
    * - loss marker count of review R6
      - With the 8-slot resume rule, a 200-record burst against a half-rate
        drain gives three markers, not the one the review expected. The test
@@ -85,6 +91,12 @@ Weaknesses found
      - tXS is taken as tRFC1 + 10 ns (732 clocks), so that it covers a
        normal-mode refresh running at SRX. This was not checked against the
        text of the DDR5 standard.
+   * - urgent writes behind urgent reads
+     - Read is held while an urgent read hit waits, so an urgent write hit
+       in Read waits for every urgent read hit first. The mode machine's
+       proof counts the urgent write bound only over cycles with no urgent
+       read hit. Within the 32-entry read queue this wait is bounded, but no
+       figure is proved for it.
    * - flush after an init table
      - The timer flush does not load the power spacings (tCPDED, tXP, tXS),
        because an init table plays no power command. A table that did would

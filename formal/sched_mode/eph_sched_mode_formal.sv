@@ -154,8 +154,12 @@ module eph_sched_mode_formal
       // an urgent read hit waiting in Write
       urgent_read_wait <= (mode_write && read_urgent_hit && urgent_read_wait != '1) ?
           urgent_read_wait + 1'b1 : '0;
-      urgent_write_wait <= (!mode_write && write_urgent_hit && urgent_write_wait != '1) ?
-          urgent_write_wait + 1'b1 : '0;
+      // Read is held while an urgent read hit waits, so those cycles do not count
+      if (!mode_write && write_urgent_hit) begin
+        if (!read_urgent_hit && urgent_write_wait != '1) urgent_write_wait <= urgent_write_wait + 1'b1;
+      end else begin
+        urgent_write_wait <= '0;
+      end
       // a read hit waiting in Write while no WR issues
       read_idle_wait <= (mode_write && read_hit && !(col_issue_valid && col_issue_write) &&
                          read_idle_wait != '1) ? read_idle_wait + 1'b1 : '0;

@@ -68,21 +68,26 @@ Figures from the last runs of this revision. Targets are the requirements'; a mi
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Lossless capture at 2/3 record per cycle for 200,000 cycles with host reads, refresh and PHY updates | zero loss, exact order | **missed**: 1,395 records lost (zero_loss) | `make test` |
-| Host read latency under the zero-loss load | at most 1,024 cycles | 928 cycles maximum (zero_loss) | `make test` |
+| Lossless capture at 2/3 record per cycle for 200,000 cycles with host reads, refresh and PHY updates | zero loss, exact order | seed 1: no loss, order exact; **missed** on seeds 2 and 3: 61 and 10 records lost | `make test`, `make test-long` |
+| The same load for 20,000 cycles, seeds 1 to 5 | zero loss | no loss on any seed | `make test` |
+| Host read latency under the zero-loss load | at most 1,024 cycles | **missed**: 1,720 cycles maximum (seed 1), 1,184 to 1,619 on the short runs, histogram printed | `make test` |
 | Data-bus utilization on capture alone, 100,000 DRAM clocks, refresh included | at least 85% | 100.0% (utilization) | `make test` |
 | Isolated read hit, RD slot to first read enable | 40 DRAM clocks | 40 from each of the four slots (scheduler testbench) | `make test` |
 | Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (scheduler testbench) | `make test` |
 | Worked example of the reference documents | RD A, RD C, then B with D's ACT first | as required (worked_example, scheduler testbench) | `make test` |
-| Clock at the slow corner | 600 MHz (1,667 ps) | **missed** by 192 ps, scheduler select stage (run before the scheduler's last fix round, not repeated) | `make synth` |
-| RTL line and branch coverage of the top-level tests | 90% | 97.3% lines, 96.7% branches (run before the scheduler's last fix round and the three newest tests) | `make coverage` |
+| Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met, 37 ps to spare by the layout estimate, 284,124 cells | `make synth` |
+| Power-down and self-refresh exit, host read from AR to first data | 55 and 238 cycles (reset timing set) | 39 and 217 cycles (pd_entry_exit, sr_entry_exit) | `make test` |
+| RTL line and branch coverage of the passing top-level tests | 90% | 97.8% lines, 97.4% branches (run before the last scheduler changes) | `make coverage` |
 
-Other runs: the merger's bounded proof (order, no loss or duplication, depth 14) and the timing
-engine's (per-bank legality, depth 16) pass (`make formal`); the mutant table kills 20 of its 28
-building rows, with two waived and six surviving (`make mutants`); both protocol models pass, at about
-one million states each (`make model`); 29 top-level tests run in `make test`, of which four are
-listed as known failures. Synthesis, unit layouts, equivalence and the gate-level reset check are
-described in `tools/README.rst`.
+Other runs: the merger's bounded proof (order, no loss or duplication, depth 14, 12 with flush),
+the timing engine's (per-bank legality, power spacings and the flush, depth 16 at look-ahead 3 and
+4) and the mode machine's unbounded proof (urgent read bound, no two switches without a column
+command) pass (`make formal`); both protocol models passed at about one million states each in an
+earlier revision (`make model`, not rerun); 49 top-level test runs are in `make test`, of which
+eight (zero_loss, zero_loss_short on five seeds, hit_conflict_latency and urgent_pair_one_bank) are
+listed as known failures, and four unit testbenches run in `make test-unit`. The mutant results
+are in `doc/known_issues.rst`. Synthesis, unit layouts, equivalence and the gate-level reset check
+are described in `tools/README.rst`.
 
 The simulator is Verilator 5.052. The in-house tools for synthesis, layout, four-state simulation
 and equivalence are named only in `tools/`.
