@@ -1174,7 +1174,9 @@ exits.
      - the urgent bound
    * - Write
      - W2 batch
-     - write queue at or below ``wm_low`` and a read batch ready
+     - write queue at or below ``wm_low``, a read batch ready, and its rows
+       open: no waiting read lacks a ready hit, or ``batch_count`` reads are
+       ready hits
      - a read waits at most a batch and the drain to ``wm_low``
    * - Write
      - W3 drained
@@ -1184,6 +1186,11 @@ exits.
      - W4 starved
      - no WR for 16 cycles
      - the idle bound
+   * - Write
+     - W5 reserved
+     - a read past ``conflict_threshold`` is a ready hit and the write queue
+       is at or below ``wm_low``
+     - a reserving read is served once its row is open
    * - Read
      - R1 urgent
      - an urgent write is a ready hit
