@@ -49,6 +49,14 @@ Failing tests and missed targets
        primers never place a conflict's PRE in slot 3 (``make test``). The
        scheduler's unit testbench measures both figures from all four slots
        and passes.
+   * - setup in the scheduler's unit layout
+     - Synthesis of the whole design meets 600 MHz with 37 ps to spare
+       (``make synth``), but the scheduler laid out alone missed setup by
+       63 ps on a path from an input port, with its 500 ps input delay, and
+       by 24 ps inside the unit (``make pnr``, on the revision before the
+       last two scheduler changes). Inside the block that port is driven by
+       queue registers. A rerun on this revision did not finish within the
+       session.
    * - hold at the fast corner in unit layouts
      - The ingress, merger and data path units failed hold at their input
        ports when laid out alone, because the SDC's minimum input delay is
@@ -135,7 +143,15 @@ Checks not run in CI
      - Each row of a unit tested at the top level needs a build of the
        top-level testbench, so ``make check`` runs only the ingress and
        merger rows (``make mutants-ci``). ``make mutants`` runs every row.
-   * - four-state simulation, gate level, layout, equivalence
+   * - four-state simulation of the top-level tests
+     - ``make test-4state`` runs six top-level tests in the four-state
+       simulator, outside CI. register_smoke and worked_example pass.
+       full_capture fails there on ``eph_timing_row_power_settled`` (a row
+       command placed within tXP or tCPDED of a power command, by the timing
+       engine's own bookkeeping), while the device model reports no
+       violation and the same test passes in Verilator. Not yet traced, and
+       the remaining three were not reached.
+   * - gate level, layout, equivalence
      - Release targets (``make test-4state``, ``make gate``, ``make pnr``,
        ``make equiv``), run by hand. The gate-level check runs in the
        four-state simulator, not in Icarus, because Icarus cannot read the
