@@ -55,8 +55,11 @@ Failing tests and missed targets
        63 ps on a path from an input port, with its 500 ps input delay, and
        by 24 ps inside the unit (``make pnr``, on the revision before the
        last two scheduler changes). Inside the block that port is driven by
-       queue registers. A rerun on this revision did not finish within the
-       session.
+       queue registers. The rerun on this revision (``make pnr`` with
+       ``PNR_UNITS=eph_scheduler``) left 8 router DRC violations (5 shorts),
+       so the final report kept no parasitics and gave no slack. After
+       global routing the worst setup slack was -23 ps, from the mode
+       machine's ``switch_ok`` to a write candidate register.
    * - hold at the fast corner in unit layouts
      - The ingress, merger and data path units failed hold at their input
        ports when laid out alone, because the SDC's minimum input delay is
