@@ -486,8 +486,12 @@ module eph_regs
 `ifndef SYNTHESIS
   // disable iff reads the reset as data; the flops still reset asynchronously
   /* verilator lint_off SYNCASYNCNET */
+  // an access phase held through reset is checked from the first cycle after the synchronized release,
+  // because rst_n is sampled here while disable iff reads its current value
   eph_regs_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && access |-> pready);
+  eph_regs_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr);
   eph_regs_ready_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) !access |-> !pready && !pslverr);
   eph_regs_rdata_idle_zero :
