@@ -89,11 +89,6 @@ Weaknesses found
        ``disable iff`` sees a reset that has not yet happened. The testbench
        holds assertions off until the first reset. The assertions should
        carry that gate themselves.
-   * - register assertions at the first edge after reset
-     - In the four-state simulator reset_midtraffic and reset_in_sr fail on
-       ``eph_regs_ready_in_access`` at the first edge after reset, because an
-       APB access held through reset is checked with values sampled during
-       reset. Verilator passes both.
    * - tXS reset value
      - tXS is taken as tRFC1 + 10 ns (732 clocks), so that it covers a
        normal-mode refresh running at SRX. This was not checked against the
