@@ -114,16 +114,15 @@ equiv-routed:
 	  $(call EQ_RUN,$$unit,$$netlist,routed) | grep -o "Verdict: [A-Z-]*" || fail=1; \
 	done; exit $$fail
 
-# gate: the synthesized netlist from unknown state in Icarus, through reset and idle, then top-level tests
-# on it in the four-state simulator behind a shell that takes the top's parameters
+# gate: the synthesized netlist from unknown state through reset and idle, then top-level tests on it
+# behind a shell that takes the top's parameters, all in the four-state simulator
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_TESTS ?= register_smoke worked_example full_capture
 GATE_DV_FILES ?= $(if $(wildcard $(DV_F)),-f $(DV_F),dv/tb/eph_regs_pkg.sv dv/tb/eph_tb_pkg.sv \
   dv/model/eph_ref_pkg.sv $(filter-out %_pkg.sv,$(shell cat dv/tb/eph_tb.f)))
-GATE_SIM = $(POPPY) sim -nospecify +incdir+dv/tests rtl/eph_pkg.sv $(ASAP7_CELL_MODELS) -f $(MACRO_MODELS_F)
-IVERILOG ?= iverilog
-VVP ?= vvp
+GATE_MODELS = -nospecify $(ASAP7_CELL_MODELS) -f $(MACRO_MODELS_F)
+GATE_SIM = $(POPPY) sim $(GATE_MODELS) +incdir+dv/tests rtl/eph_pkg.sv
 
 # the reset testbench declares the ports from the netlist's header, one input or output a line
 $(BUILD)/gate/eph_gate_ports.svh: $(BUILD)/synth/eph_dmc/eph_dmc.v
@@ -135,12 +134,9 @@ $(BUILD)/gate/eph_gate_ports.svh: $(BUILD)/synth/eph_dmc/eph_dmc.v
 	  /^ *wire/ { exit }' $< > $@
 
 gate: $(BUILD)/synth/eph_dmc/eph_dmc.v $(BUILD)/gate/eph_gate_ports.svh
-	@command -v $(IVERILOG) > /dev/null || { echo "gate: $(IVERILOG) not found"; exit 1; }
-	@$(IVERILOG) -g2012 -gno-specify -I$(BUILD)/gate -o $(BUILD)/gate/reset.vvp dv/gate/eph_gate_reset_tb.sv $< \
-	  $(ASAP7_CELL_MODELS) -f $(MACRO_MODELS_F) > $(BUILD)/gate/reset_build.log 2>&1 \
-	  || { echo "gate reset: build FAILED"; grep -v "sorry: ifnone" $(BUILD)/gate/reset_build.log | tail -20; exit 1; }
-	@$(VVP) -n $(BUILD)/gate/reset.vvp > $(BUILD)/gate/reset.log 2>&1 \
-	  && grep -q "^PASS" $(BUILD)/gate/reset.log && echo "gate reset: pass" \
+	@command -v $(POPPY) > /dev/null || { echo "gate: $(POPPY) not found"; exit 1; }
+	@$(POPPY) sim $(GATE_MODELS) -I$(BUILD)/gate dv/gate/eph_gate_reset_tb.sv $< --top eph_gate_reset_tb \
+	  > $(BUILD)/gate/reset.log 2>&1 && grep -q "^PASS" $(BUILD)/gate/reset.log && echo "gate reset: pass" \
 	  || { echo "gate reset: FAIL"; tail -20 $(BUILD)/gate/reset.log; exit 1; }
 	sed 's/^module eph_dmc(/module eph_dmc_gates(/' $< > $(BUILD)/gate/eph_dmc_gates.v
 	@for test in $(GATE_TESTS); do \
