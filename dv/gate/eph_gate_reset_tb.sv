@@ -9,8 +9,7 @@ module eph_gate_reset_tb;
   logic rst_n = 1'b0;
   always #(HalfPeriodPs) clk = ~clk;
 
-  // the other ports, declared from the netlist's own port list with every input at zero, so that the
-  // package and its structure constants are not read and Icarus can run the check
+  // the other ports, declared from the netlist's own port list with every input at zero
   `include "eph_gate_ports.svh"
 
   eph_dmc u_dut (.*);
