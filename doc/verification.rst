@@ -255,6 +255,58 @@ interfaces from a small queue model and checks every command against the
 device model's timing rules, the worked example, and that every request is
 served within the age cap plus the longest conflict and refresh.
 
+Four-state and gate-level runs
+------------------------------
+
+Verilator starts every flop from a random value, so an unknown left behind by
+a missing reset can pass unseen. The four-state simulator starts every
+register unknown (X) and runs the same testbench with every assertion on. A
+run passes only when the test passes and no assertion fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 38 20
+
+   * - Check
+     - Make target
+     - Tests
+     - Result
+   * - RTL from unknown state
+     - ``make test-4state``
+     - register_smoke, worked_example, full_capture, random_traffic,
+       pd_entry_exit, init_open_bank, eight_way_tie, all_ones_ts, rearm,
+       sr_entry_exit, reset_midtraffic, reset_in_sr (seed 1)
+     - all pass, 96 s
+   * - synthesized netlist through reset from unknown state
+     - ``make gate``
+     - ``dv/gate/eph_gate_reset_tb.sv``
+     - pass
+   * - synthesized netlist, top-level tests
+     - ``make gate``
+     - register_smoke, worked_example, full_capture (seed 1)
+     - all pass, 154 s with the reset check
+
+Both gate-level checks take the netlist that ``make synth`` writes for
+``eph_dmc``. The reset testbench holds ``rst_n`` low for 8 cycles with idle
+inputs, releases it and runs 64 idle cycles. It fails if any control output is
+unknown in any cycle, or if a ready, valid, data enable or DFI command
+output is not quiet in reset. The control outputs are the AXI ready and
+valid signals, ``apb_pready``, ``apb_pslverr``, the DFI command fields and
+data enables, the update and init handshakes, and ``irq``. The top-level
+tests reach the netlist through ``dv/gate/eph_dmc_gate_shell.sv``, an
+``eph_dmc`` with the top's parameters around it, so the testbench is used
+unchanged.
+
+The tests reset_midtraffic and reset_in_sr start an APB read in the cycle
+of the reset release, so its access phase is held through the synchronizer's last
+reset cycle. Two assertions of the register block state the rule of the
+interface document there. ``eph_regs_quiet_in_reset`` requires ``pready``
+and ``pslverr`` low at every edge that samples the block in reset, and
+``eph_regs_ready_in_access`` requires ``pready`` in every access phase from
+the first cycle after the synchronized release. A planted fault that held
+``pready`` low for one cycle after the release fired the second in
+reset_midtraffic, and one that raised ``pready`` in reset fired the first.
+
 Formal proofs
 -------------
 
