@@ -1,278 +1,556 @@
--- scheduler pipeline, one rule firing per controller cycle
+-- scheduler with the write, prep and read mode machine, one rule firing per
+-- controller cycle
 --
--- Both banks sit in bank index 0, each in its own bank group. Timers hold
--- the first DRAM clock, counted from slot 0 of the current cycle, at which a
--- command is legal.
+-- Both banks sit in one bank index, each in its own bank group, so every
+-- refresh is a REFsb of capture's own index. Capture writes go to the capture
+-- row of alternate banks. Timers count cycles until a command is legal.
 
 const
-  SLOTS: 2;
-  ENTRIES: 2;
-  BANKS: 2;
-  ROWS: 2;
+  WRITES: 3;
+  READS: 2;
 
-  T_RCD: 4;
-  T_RP: 4;
-  T_RAS: 5;
-  T_RTP: 2;
-  T_WR_PRE: 6;
-  T_CCD_S: 2;
-  T_CCD_L: 4;
-  T_RRD: 2;
-  T_WR_RD: 9;
-  T_RD_WR: 3;
-  T_RFC: 6;
-  T_MAX: 10;
+  T_RCD: 2;
+  T_RP: 2;
+  T_RAS: 2;
+  T_RTP: 1;
+  T_WR: 3;
+  T_CCD: 2;
+  T_WTR: 3;
+  T_RTW: 1;
+  T_RFC: 3;
+  T_DATA: 2;
+  T_MAX: 3;
 
-  THRESHOLD: 1;
-  AGE_CAP: 2;
-  WM_HIGH: 2;
   WM_LOW: 1;
-  URGENT_BOUND: 48;
-  REFRESH_BOUND: 16;
-  REFRESH_LIMIT: 4;
-  LOOK_AHEAD: 5 * SLOTS;
+  WM_READ: 2;
+  WM_HIGH: 3;
+  BATCH_TIME: 2;
+  BATCH_COUNT: 2;
+  AGE_CAP: 4;
+  PREP_LIMIT: 4;
+  IDLE_LIMIT: 3;
 
-  -- review fixes; false restores the rule from before the fix
-  FIX_SAME_CYCLE: true;
-  FIX_URGENT_SWITCH: true;
-  FIX_BATCH_RESERVE: true;
-  FIX_ONE_RESERVATION: true;
+  CAPTURE_GAP: 3;
+  PRESSURE: 2;
+  HEADROOM: 4;
+  REFRESH_PHASES: 3;
+  REFRESH_LIMIT: 2;
+  UPDATE_LIMIT: 12;
+  UPDATE_CYCLES: 2;
+
+  BATCH_BOUND: 24;
+  PREP_BOUND: PREP_LIMIT + 4;
+  URGENT_BOUND: 12;
+
+  -- rule fixes; false restores the rule from before the fix
+  FIX_SWITCH_OK: true;
+  FIX_ONE_OWNER: true;
+  FIX_PREP_WRITE_HITS: true;
+
+  -- not in the architecture: switch_ok also holds while another owner holds
+  -- every pending request of the current queue
+  OWNER_SWITCH: false;
 
 type
-  entry_t: 0..ENTRIES-1;
-  bank_t: scalarset(BANKS);
-  row_t: scalarset(ROWS);
-  slot_t: 0..SLOTS-1;
+  write_index: 0..WRITES-1;
+  read_index: 0..READS-1;
+  bank_t: scalarset(2);
+  row_e: enum { CAPTURE_ROW, OTHER_ROW };
+  mode_e: enum { WRITE, PREP, READ };
+  exit_e: enum { NO_EXIT, P1, W3, W4, P2, P3, R2, R3, R4, U };
+  refresh_e: enum { REF_IDLE, REF_REQUESTED, REF_URGENT };
+  update_e: enum { UPD_IDLE, UPD_PREPARE, UPD_STOP, UPD_ACK, UPD_OVER };
+  phase_e: enum { PHASE_WANTED, PHASE_RUNNING, PHASE_DONE };
   timer_t: 0..T_MAX;
-  age_t: 0..AGE_CAP;
-  mode_e: enum { READ, WRITE };
-  cmd_e: enum { C_NONE, C_ACT, C_PRE, C_COL, C_REF };
-  ref_e: enum { REF_NONE, REF_PENDING, REF_URGENT };
 
-  request_t: record
+  write_t: record
     valid: boolean;
-    write: boolean;
     bank: bank_t;
-    row: row_t;
-    age: age_t;
+    age: 0..AGE_CAP;
+  end;
+
+  read_t: record
+    valid: boolean;
+    bank: bank_t;
+    row: row_e;
+    age: 0..AGE_CAP;
     batch: boolean;
   end;
 
-  ready_t: record
-    ready: boolean;
-    cmd: cmd_e;
+  owner_t: record
+    valid: boolean;
+    read: boolean;
+    bank: bank_t;
+    row: row_e;
   end;
 
-  ready_array_t: array [entry_t] of ready_t;
-
-  pick_t: record
+  -- a request: a write or a read and its queue position
+  request_t: record
     valid: boolean;
-    entry: entry_t;
-    cmd: cmd_e;
-    bank: bank_t;
+    read: boolean;
+    index: 0..WRITES-1;
   end;
 
 var
-  queue: array [entry_t] of request_t;
-  older: array [entry_t] of array [entry_t] of boolean;
+  writes: array [write_index] of write_t;
+  reads: array [read_index] of read_t;
+  write_older: array [write_index] of array [read_index] of boolean;
+  owner: owner_t;
+
+  held: 0..HEADROOM;
+  capture_wait: 0..CAPTURE_GAP-1;
+  capture_bank: bank_t;
+  read_credit: boolean;
+
   mode: mode_e;
-  batch_open: boolean;
-  forced: boolean;
-  forced_entry: entry_t;
+  column_seen: boolean;
+  idle_cycles: 0..IDLE_LIMIT;
+  prep_cycles: 0..PREP_BOUND;
+  urgent_batch: boolean;
 
-  -- bank state, owned by the scheduler
   open: array [bank_t] of boolean;
-  open_row: array [bank_t] of row_t;
-
-  -- device timers
+  open_row: array [bank_t] of row_e;
   t_act: array [bank_t] of timer_t;
   t_col: array [bank_t] of timer_t;
   t_pre: array [bank_t] of timer_t;
-  t_ccd_l: array [bank_t] of timer_t;
   t_rd: timer_t;
   t_wr: timer_t;
-  t_rrd: timer_t;
-  slot0_busy: boolean;
+  data_busy: 0..T_DATA;
 
-  watch: -1..ENTRIES-1;
-  watch_wait: 0..URGENT_BOUND;
-  refresh: ref_e;
-  refresh_wait: 0..REFRESH_BOUND;
-  refreshed_in_watch: boolean;
+  debt: 0..REFRESH_LIMIT;
+  refresh_wait: 0..REFRESH_PHASES;
+  refresh: refresh_e;
 
-  -- pipeline registers
-  ready: ready_array_t;
-  sel_col: pick_t;
-  sel_row: pick_t;
-  mid_col: pick_t;
-  mid_row: pick_t;
-  issue_col: pick_t;
-  issue_row: pick_t;
+  update: update_e;
+  update_wait: 0..UPDATE_LIMIT;
+  update_hold: 0..UPDATE_CYCLES;
+  update_phase: phase_e;
 
-function hits(e: entry_t): boolean;
-begin
-  return open[queue[e].bank] & open_row[queue[e].bank] = queue[e].row;
-end;
+  -- checks
+  urgent_wait: 0..URGENT_BOUND;
+  batch_wait: 0..BATCH_BOUND;
 
-function next_cmd(e: entry_t): cmd_e;
-begin
-  if !open[queue[e].bank] then return C_ACT; endif;
-  if open_row[queue[e].bank] = queue[e].row then return C_COL; endif;
-  return C_PRE;
-end;
+-- queue summaries
 
--- after an urgent switch to read mode, writes wait until the read has issued
-function hold_writes(): boolean;
-begin
-  return FIX_URGENT_SWITCH & forced & mode = READ;
-end;
-
-function of_mode(e: entry_t): boolean;
-begin
-  return queue[e].write = (mode = WRITE);
-end;
-
-function is_urgent(e: entry_t): boolean;
-begin
-  return queue[e].valid & queue[e].age = AGE_CAP;
-end;
-
--- requests that may reserve their bank: urgent ones, and aged requests of the
--- other mode (with the batch rule, only reads of the current batch)
-function may_reserve(e: entry_t): boolean;
-begin
-  if !queue[e].valid then return false; endif;
-  if is_urgent(e) then return true; endif;
-  if of_mode(e) | queue[e].age < THRESHOLD then return false; endif;
-  if FIX_BATCH_RESERVE & !queue[e].write then return queue[e].batch; endif;
-  return true;
-end;
-
--- a bank has one reservation at most: its oldest urgent request, else its
--- oldest aged request of the other mode
-function holder(b: bank_t): -1..ENTRIES-1;
-var h: -1..ENTRIES-1;
-begin
-  h := -1;
-  for e: entry_t do
-    if may_reserve(e) & queue[e].bank = b then
-      if h = -1 then
-        h := e;
-      elsif (is_urgent(e) & !is_urgent(h)) | (is_urgent(e) = is_urgent(h) & older[h][e]) then
-        h := e;
-      endif;
-    endif;
-  endfor;
-  return h;
-end;
-
-function reserves(e: entry_t): boolean;
-begin
-  if !FIX_ONE_RESERVATION then return may_reserve(e); endif;
-  return queue[e].valid & holder(queue[e].bank) = e;
-end;
-
-function reserved_against(e: entry_t): boolean;
-var h: -1..ENTRIES-1;
-begin
-  if !FIX_ONE_RESERVATION then
-    return exists k: entry_t do
-      k != e & may_reserve(k) & queue[k].bank = queue[e].bank & queue[k].row != queue[e].row
-    endexists;
-  endif;
-  h := holder(queue[e].bank);
-  if h = -1 | h = e then return false; endif;
-  return queue[h].row != queue[e].row;
-end;
-
-function mode_hit_on(b: bank_t): boolean;
-begin
-  for k: entry_t do
-    if queue[k].valid & of_mode(k) & queue[k].bank = b & hits(k) then return true; endif;
-  endfor;
-  return false;
-end;
-
-function mode_uses(b: bank_t): boolean;
-begin
-  for k: entry_t do
-    if queue[k].valid & of_mode(k) & queue[k].bank = b then return true; endif;
-  endfor;
-  return false;
-end;
-
-function count(write: boolean): 0..ENTRIES;
-var n: 0..ENTRIES;
+function write_count(): 0..WRITES;
+var n: 0..WRITES;
 begin
   n := 0;
-  for k: entry_t do
-    if queue[k].valid & queue[k].write = write then n := n + 1; endif;
+  for w: write_index do
+    if writes[w].valid then n := n + 1; endif;
   endfor;
   return n;
 end;
 
-function holds(p: pick_t; b: bank_t): boolean;
+function read_count(): 0..READS;
+var n: 0..READS;
 begin
-  return p.valid & (p.cmd = C_REF | p.bank = b);
-end;
-
--- a refresh in flight holds every bank
-function in_flight(b: bank_t): boolean;
-begin
-  return holds(sel_col, b) | holds(sel_row, b) | holds(mid_col, b) | holds(mid_row, b)
-       | holds(issue_col, b) | holds(issue_row, b);
-end;
-
-function all_closed(): boolean;
-begin
-  return forall k: bank_t do !open[k] endforall;
-end;
-
-function any_in_flight(): boolean;
-begin
-  return exists k: bank_t do in_flight(k) endexists;
-end;
-
--- first slot at which a timer allows a command, or SLOTS if none
-function first_slot(t: timer_t): 0..SLOTS;
-begin
-  if t < SLOTS then return t; endif;
-  return SLOTS;
-end;
-
-function col_timer(e: entry_t): timer_t;
-var t: timer_t;
-begin
-  t := t_col[queue[e].bank];
-  if t_ccd_l[queue[e].bank] > t then t := t_ccd_l[queue[e].bank]; endif;
-  if queue[e].write then
-    if t_wr > t then t := t_wr; endif;
-  else
-    if t_rd > t then t := t_rd; endif;
-  endif;
-  return t;
-end;
-
-function row_timer(cmd: cmd_e; b: bank_t): timer_t;
-var t: timer_t;
-begin
-  if cmd = C_ACT then
-    t := t_act[b];
-    if t_rrd > t then t := t_rrd; endif;
-  else
-    t := t_pre[b];
-  endif;
-  return t;
-end;
-
-function ref_timer(): timer_t;
-var t: timer_t;
-begin
-  t := 0;
-  for k: bank_t do
-    if t_act[k] > t then t := t_act[k]; endif;
+  n := 0;
+  for r: read_index do
+    if reads[r].valid then n := n + 1; endif;
   endfor;
-  return t;
+  return n;
+end;
+
+function batch_left(): boolean;
+begin
+  return exists r: read_index do reads[r].valid & reads[r].batch endexists;
+end;
+
+function pressure(): boolean;
+begin
+  return held >= PRESSURE;
+end;
+
+function capture_safe(): boolean;
+begin
+  return write_count() <= WM_READ & !pressure();
+end;
+
+function capture_critical(): boolean;
+begin
+  return write_count() >= WM_HIGH | pressure();
+end;
+
+function preparing(): boolean;
+begin
+  return update = UPD_PREPARE;
+end;
+
+function read_due(): boolean;
+begin
+  if read_count() = 0 then return false; endif;
+  return reads[0].age >= BATCH_TIME | read_count() >= BATCH_COUNT
+       | (preparing() & update_phase = PHASE_WANTED);
+end;
+
+function mode_write(m: mode_e): boolean;
+begin
+  return m != READ;
+end;
+
+-- requests as a uniform view
+
+function bank_of(q: request_t): bank_t;
+begin
+  if q.read then return reads[q.index].bank; endif;
+  return writes[q.index].bank;
+end;
+
+function row_of(q: request_t): row_e;
+begin
+  if q.read then return reads[q.index].row; endif;
+  return CAPTURE_ROW;
+end;
+
+function is_batch(q: request_t): boolean;
+begin
+  return q.read & reads[q.index].batch;
+end;
+
+function of_mode(q: request_t): boolean;
+begin
+  return q.read = !mode_write(mode);
+end;
+
+function hits(q: request_t): boolean;
+begin
+  return open[bank_of(q)] & open_row[bank_of(q)] = row_of(q);
+end;
+
+-- a is older than b
+function older(a: request_t; b: request_t): boolean;
+begin
+  if a.read = b.read then return a.index < b.index; endif;
+  if a.read then return !write_older[b.index][a.index]; endif;
+  return write_older[a.index][b.index];
+end;
+
+function is_owner(q: request_t): boolean;
+begin
+  return owner.valid & owner.read = q.read & owner.bank = bank_of(q) & owner.row = row_of(q);
+end;
+
+-- bank ownership
+
+function mode_hit_on(b: bank_t): boolean;
+begin
+  if mode_write(mode) then
+    return exists w: write_index do
+      writes[w].valid & writes[w].bank = b & open[b] & open_row[b] = CAPTURE_ROW
+    endexists;
+  endif;
+  return exists r: read_index do
+    reads[r].valid & reads[r].bank = b & open[b] & open_row[b] = reads[r].row
+  endexists;
+end;
+
+function write_hit_on(b: bank_t): boolean;
+begin
+  return exists w: write_index do
+    writes[w].valid & writes[w].bank = b & open[b] & open_row[b] = CAPTURE_ROW
+  endexists;
+end;
+
+function mode_uses(b: bank_t): boolean;
+begin
+  if mode_write(mode) then
+    return exists w: write_index do writes[w].valid & writes[w].bank = b endexists;
+  endif;
+  return exists r: read_index do reads[r].valid & reads[r].bank = b endexists;
+end;
+
+function urgent_owns(b: bank_t): boolean;
+begin
+  return owner.valid & owner.bank = b;
+end;
+
+function batch_owns(b: bank_t): boolean;
+begin
+  if mode = WRITE | urgent_owns(b) then return false; endif;
+  if !(exists r: read_index do reads[r].valid & reads[r].batch & reads[r].bank = b endexists) then
+    return false;
+  endif;
+  if FIX_PREP_WRITE_HITS & mode = PREP & write_hit_on(b) then return false; endif;
+  return true;
+end;
+
+function batch_hit_on(b: bank_t): boolean;
+begin
+  return exists r: read_index do
+    reads[r].valid & reads[r].batch & reads[r].bank = b & open[b] & open_row[b] = reads[r].row
+  endexists;
+end;
+
+function oldest_batch_read(b: bank_t): -1..READS-1;
+begin
+  for r: read_index do
+    if reads[r].valid & reads[r].batch & reads[r].bank = b then return r; endif;
+  endfor;
+  return -1;
+end;
+
+-- the owner lets a column command to its open row go on
+function column_allowed(b: bank_t): boolean;
+begin
+  if urgent_owns(b) then return open_row[b] = owner.row; endif;
+  if batch_owns(b) then return batch_hit_on(b); endif;
+  return true;
+end;
+
+function row_allowed(q: request_t): boolean;
+var b: bank_t;
+begin
+  b := bank_of(q);
+  if urgent_owns(b) then return is_owner(q); endif;
+  if batch_owns(b) then
+    if !is_batch(q) | oldest_batch_read(b) != q.index then return false; endif;
+    return !open[b] | !batch_hit_on(b);
+  endif;
+  if !of_mode(q) & mode_uses(b) then return false; endif;
+  return !open[b] | !mode_hit_on(b);
+end;
+
+-- timers and readiness
+
+-- a ready hit for the mode machine, timers not counted
+function ready_hit(q: request_t): boolean;
+begin
+  return hits(q) & refresh != REF_URGENT & column_allowed(bank_of(q));
+end;
+
+function column_ready(q: request_t): boolean;
+var b: bank_t;
+begin
+  b := bank_of(q);
+  if !ready_hit(q) | t_col[b] > 0 then return false; endif;
+  if q.read then return t_rd = 0; endif;
+  return t_wr = 0;
+end;
+
+function present(read: boolean; i: write_index): boolean;
+begin
+  if read then return i < READS & reads[i].valid; endif;
+  return writes[i].valid;
+end;
+
+function queue_ready_hit(read: boolean): boolean;
+var q: request_t;
+begin
+  q.valid := true;
+  q.read := read;
+  for i: write_index do
+    q.index := i;
+    if present(read, i) & ready_hit(q) then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- the urgent owner is a ready hit
+function owner_hit(): boolean;
+var q: request_t;
+begin
+  if !owner.valid then return false; endif;
+  q.valid := true;
+  q.read := owner.read;
+  for i: write_index do
+    q.index := i;
+    if present(owner.read, i) & is_owner(q) & ready_hit(q) then return true; endif;
+  endfor;
+  return false;
+end;
+
+function batch_rows_open(): boolean;
+begin
+  return forall b: bank_t do
+    !batch_owns(b) | batch_hit_on(b)
+  endforall;
+end;
+
+function held_by_owner(q: request_t): boolean;
+var b: bank_t;
+begin
+  b := bank_of(q);
+  if urgent_owns(b) then return !is_owner(q); endif;
+  if batch_owns(b) then return !is_batch(q) & !(hits(q) & batch_hit_on(b)); endif;
+  return false;
+end;
+
+-- the current queue is empty, or with OWNER_SWITCH held by other owners
+function queue_released(): boolean;
+var q: request_t;
+begin
+  q.valid := true;
+  q.read := !mode_write(mode);
+  for i: write_index do
+    q.index := i;
+    if present(q.read, i) & !(OWNER_SWITCH & held_by_owner(q)) then return false; endif;
+  endfor;
+  return true;
+end;
+
+function switch_ok(): boolean;
+begin
+  return !FIX_SWITCH_OK | column_seen | queue_released();
+end;
+
+-- no new read phase once the update's own has run
+function phase_allowed(): boolean;
+begin
+  return !(preparing() & update_phase = PHASE_DONE);
+end;
+
+-- mode transitions, first match in table order
+function mode_exit(): exit_e;
+var urgent_other: boolean;
+    urgent_own: boolean;
+begin
+  if update = UPD_STOP | update = UPD_ACK then return NO_EXIT; endif;
+  urgent_other := owner_hit() & owner.read = mode_write(mode);
+  urgent_own := owner_hit() & owner.read != mode_write(mode);
+  if urgent_own then return NO_EXIT; endif;
+
+  if mode = WRITE then
+    if read_due() & capture_safe() & phase_allowed() then return P1; endif;
+    if switch_ok() & phase_allowed() & write_count() = 0 & queue_ready_hit(true) then return W3; endif;
+    if switch_ok() & phase_allowed() & idle_cycles = IDLE_LIMIT & queue_ready_hit(true) then return W4; endif;
+  elsif mode = PREP then
+    if switch_ok() & (batch_rows_open() | prep_cycles >= PREP_LIMIT | write_count() = 0) then
+      return P2;
+    endif;
+    if capture_critical() then return P3; endif;
+  else
+    if switch_ok() & !batch_left() & queue_ready_hit(false) then return R2; endif;
+    if switch_ok() & !urgent_batch & capture_critical() & queue_ready_hit(false) then return R3; endif;
+    if switch_ok() & read_count() = 0 & queue_ready_hit(false) then return R4; endif;
+  endif;
+  if urgent_other & switch_ok() then return U; endif;
+  return NO_EXIT;
+end;
+
+-- command selection
+
+function clear_request(): request_t;
+var q: request_t;
+begin
+  undefine q;
+  q.valid := false;
+  return q;
+end;
+
+-- urgent owner first, then the oldest
+function better(a: request_t; b: request_t): boolean;
+begin
+  if !b.valid then return true; endif;
+  if is_owner(a) != is_owner(b) then return is_owner(a); endif;
+  return older(a, b);
+end;
+
+function row_legal(q: request_t): boolean;
+var b: bank_t;
+begin
+  b := bank_of(q);
+  if open[b] then
+    return open_row[b] != row_of(q) & t_pre[b] = 0;
+  endif;
+  return t_act[b] = 0 & refresh = REF_IDLE;
+end;
+
+function pick_column(): request_t;
+var best: request_t;
+    q: request_t;
+begin
+  best := clear_request();
+  q.valid := true;
+  q.read := !mode_write(mode);
+  for i: write_index do
+    q.index := i;
+    if present(q.read, i) & column_ready(q) & better(q, best) then best := q; endif;
+  endfor;
+  return best;
+end;
+
+function pick_row(): request_t;
+var best: request_t;
+    q: request_t;
+begin
+  best := clear_request();
+  q.valid := true;
+  for read: boolean do
+    q.read := read;
+    for i: write_index do
+      q.index := i;
+      if present(read, i) & row_legal(q) & row_allowed(q) & better(q, best) then best := q; endif;
+    endfor;
+  endfor;
+  return best;
+end;
+
+-- queue upkeep
+
+procedure remove_write(w: write_index);
+begin
+  for k: write_index do
+    if k >= w & k < WRITES - 1 then
+      writes[k] := writes[k + 1];
+      for r: read_index do write_older[k][r] := write_older[k + 1][r]; endfor;
+    endif;
+  endfor;
+  undefine writes[WRITES - 1];
+  writes[WRITES - 1].valid := false;
+  for r: read_index do write_older[WRITES - 1][r] := false; endfor;
+end;
+
+procedure remove_read(r: read_index);
+begin
+  for k: read_index do
+    if k >= r & k < READS - 1 then
+      reads[k] := reads[k + 1];
+      for w: write_index do write_older[w][k] := write_older[w][k + 1]; endfor;
+    endif;
+  endfor;
+  undefine reads[READS - 1];
+  reads[READS - 1].valid := false;
+  for w: write_index do write_older[w][READS - 1] := false; endfor;
+end;
+
+procedure insert_write(b: bank_t);
+var done: boolean;
+begin
+  done := false;
+  for w: write_index do
+    if !done & !writes[w].valid then
+      writes[w].valid := true;
+      writes[w].bank := b;
+      writes[w].age := 0;
+      for r: read_index do write_older[w][r] := false; endfor;
+      done := true;
+    endif;
+  endfor;
+end;
+
+procedure insert_read(b: bank_t; row: row_e);
+var done: boolean;
+begin
+  done := false;
+  for r: read_index do
+    if !done & !reads[r].valid then
+      reads[r].valid := true;
+      reads[r].bank := b;
+      reads[r].row := row;
+      reads[r].age := 0;
+      reads[r].batch := false;
+      for w: write_index do write_older[w][r] := writes[w].valid; endfor;
+      done := true;
+    endif;
+  endfor;
+end;
+
+procedure set_batch(on: boolean);
+begin
+  for r: read_index do
+    if reads[r].valid then reads[r].batch := on; endif;
+  endfor;
 end;
 
 procedure bump(var t: timer_t; v: timer_t);
@@ -280,487 +558,389 @@ begin
   if v > t then t := v; endif;
 end;
 
--- device model: applies the commands of a cycle in slot order and checks them
-procedure device_act(b: bank_t; row: row_t; s: slot_t);
+procedure count_down(var t: timer_t);
 begin
-  assert !(s = 0 & slot0_busy) "command on the second clock of a two-clock command";
+  if t > 0 then t := t - 1; endif;
+end;
+
+-- the oldest urgent request of both queues, a read on a tie
+procedure find_owner();
+var read_urgent: boolean;
+    write_urgent: boolean;
+begin
+  read_urgent := reads[0].valid & reads[0].age >= AGE_CAP;
+  write_urgent := writes[0].valid & writes[0].age >= AGE_CAP;
+  undefine owner;
+  owner.valid := false;
+  if read_urgent & (!write_urgent | !write_older[0][0] | !FIX_ONE_OWNER) then
+    owner.valid := true;
+    owner.read := true;
+    owner.bank := reads[0].bank;
+    owner.row := reads[0].row;
+  elsif write_urgent then
+    owner.valid := true;
+    owner.read := false;
+    owner.bank := writes[0].bank;
+    owner.row := CAPTURE_ROW;
+  endif;
+end;
+
+-- device model: checks each command against bank state and timers
+
+procedure device_act(b: bank_t; row: row_e);
+begin
   assert !open[b] "ACT to an open bank";
-  assert t_act[b] <= s & t_rrd <= s "ACT before tRP, tRFC or tRRD";
-  assert refresh = REF_NONE "ACT to a bank whose refresh was requested";
+  assert t_act[b] = 0 "ACT before tRP or tRFC";
+  assert refresh = REF_IDLE "ACT to a bank whose refresh was requested";
   open[b] := true;
   open_row[b] := row;
-  bump(t_col[b], s + T_RCD);
-  bump(t_pre[b], s + T_RAS);
-  bump(t_rrd, s + T_RRD);
+  bump(t_col[b], T_RCD);
+  bump(t_pre[b], T_RAS);
 end;
 
-procedure device_pre(b: bank_t; s: slot_t);
+procedure device_pre(b: bank_t);
 begin
-  assert !(s = 0 & slot0_busy) "command on the second clock of a two-clock command";
-  assert t_pre[b] <= s "PRE before tRAS, tRTP or write recovery";
-  if open[b] then
-    open[b] := false;
-    undefine open_row[b];
-    bump(t_act[b], s + T_RP);
-  endif;
+  assert open[b] "PRE to a closed bank";
+  assert t_pre[b] = 0 "PRE before tRAS, tRTP or write recovery";
+  open[b] := false;
+  undefine open_row[b];
+  bump(t_act[b], T_RP);
 end;
 
-procedure device_col(b: bank_t; write: boolean; row: row_t; s: slot_t);
+procedure device_column(b: bank_t; row: row_e; read: boolean);
 begin
-  assert !(s = 0 & slot0_busy) "command on the second clock of a two-clock command";
-  assert open[b] "column command to a closed bank";
-  assert open_row[b] = row "column command to another row";
-  assert t_col[b] <= s & t_ccd_l[b] <= s "column command before tRCD or tCCD_L";
-  assert (write & t_wr <= s) | (!write & t_rd <= s) "column command before tCCD_S or turnaround";
-  bump(t_ccd_l[b], s + T_CCD_L);
-  bump(t_rd, s + T_CCD_S);
-  bump(t_wr, s + T_CCD_S);
-  if write then
-    bump(t_rd, s + T_WR_RD);
-    bump(t_pre[b], s + T_WR_PRE);
+  assert open[b] & open_row[b] = row "column command to a closed bank or another row";
+  assert t_col[b] = 0 "column command before tRCD";
+  assert (read & t_rd = 0) | (!read & t_wr = 0) "column command before tCCD or turnaround";
+  bump(t_rd, T_CCD);
+  bump(t_wr, T_CCD);
+  if read then
+    bump(t_wr, T_RTW);
+    bump(t_pre[b], T_RTP);
   else
-    bump(t_wr, s + T_RD_WR);
-    bump(t_pre[b], s + T_RTP);
+    bump(t_rd, T_WTR);
+    bump(t_pre[b], T_WR);
   endif;
+  data_busy := T_DATA;
 end;
 
-procedure device_ref(s: slot_t);
-begin
-  assert !(s = 0 & slot0_busy) "command on the second clock of a two-clock command";
-  for k: bank_t do
-    assert !open[k] "refresh with a bank open";
-    assert t_act[k] <= s "refresh before tRP";
-    bump(t_act[k], s + T_RFC);
-  endfor;
-end;
-
-procedure clear_pick(var p: pick_t);
-begin
-  undefine p;
-  p.valid := false;
-end;
-
--- the oldest urgent request is watched, and must issue within the bound
-procedure age_all();
-begin
-  for e: entry_t do
-    if queue[e].valid & queue[e].age < AGE_CAP then
-      queue[e].age := queue[e].age + 1;
-    endif;
-  endfor;
-  if watch != -1 then
-    if !queue[watch].valid then
-      watch := -1;
-      undefine watch_wait;
-      refreshed_in_watch := false;
-    else
-      assert watch_wait < URGENT_BOUND "urgent request not served within the bound";
-      watch_wait := watch_wait + 1;
-    endif;
-  endif;
-  if watch = -1 then
-    for e: entry_t do
-      if is_urgent(e) then
-        if watch = -1 then
-          watch := e;
-        elsif older[watch][e] then
-          watch := e;
-        endif;
-      endif;
-    endfor;
-    if watch != -1 then
-      watch_wait := 0;
-      refreshed_in_watch := refresh != REF_NONE;
-    endif;
-  endif;
-  if refresh != REF_NONE then
-    assert refresh_wait < REFRESH_BOUND "refresh not served within the bound";
-    refresh_wait := refresh_wait + 1;
-    if refresh_wait >= REFRESH_LIMIT then refresh := REF_URGENT; endif;
-  endif;
-end;
-
-procedure tick();
+procedure device_refresh();
 begin
   for b: bank_t do
-    t_act[b] := (t_act[b] > SLOTS) ? t_act[b] - SLOTS : 0;
-    t_col[b] := (t_col[b] > SLOTS) ? t_col[b] - SLOTS : 0;
-    t_pre[b] := (t_pre[b] > SLOTS) ? t_pre[b] - SLOTS : 0;
-    t_ccd_l[b] := (t_ccd_l[b] > SLOTS) ? t_ccd_l[b] - SLOTS : 0;
-  endfor;
-  t_rd := (t_rd > SLOTS) ? t_rd - SLOTS : 0;
-  t_wr := (t_wr > SLOTS) ? t_wr - SLOTS : 0;
-  t_rrd := (t_rrd > SLOTS) ? t_rrd - SLOTS : 0;
-end;
-
--- issue stage: exact check against the timers and bank state at the start of
--- the cycle, then slot placement; an illegal pick becomes a bubble
-procedure retire_refresh();
-begin
-  refresh := REF_NONE;
-  undefine refresh_wait;
-end;
-
-procedure issue();
-var col_ok: boolean;
-    row_ok: boolean;
-    col_slot: 0..SLOTS;
-    row_slot: 0..SLOTS;
-    e: entry_t;
-    b: bank_t;
-begin
-  col_ok := false;
-  row_ok := false;
-  col_slot := SLOTS;
-  row_slot := SLOTS;
-
-  if issue_col.valid then
-    e := issue_col.entry;
-    if queue[e].valid & hits(e) & !(queue[e].write & hold_writes()) then
-      col_slot := first_slot(col_timer(e));
-      if slot0_busy & col_slot = 0 then col_slot := 1; endif;
-      col_ok := col_slot < SLOTS;
-    endif;
-  endif;
-
-  if issue_row.valid then
-    if issue_row.cmd = C_REF then
-      row_ok := all_closed() & refresh != REF_NONE;
-    elsif issue_row.cmd = C_PRE then
-      b := issue_row.bank;
-      row_ok := open[b];
-    else
-      b := issue_row.bank;
-      e := issue_row.entry;
-      row_ok := queue[e].valid & !open[b] & queue[e].bank = b & refresh = REF_NONE;
-    endif;
-    if row_ok then
-      if issue_row.cmd = C_REF then
-        row_slot := first_slot(ref_timer());
-      else
-        row_slot := first_slot(row_timer(issue_row.cmd, b));
-      endif;
-      if slot0_busy & row_slot = 0 then row_slot := 1; endif;
-      row_ok := row_slot < SLOTS;
-    endif;
-  endif;
-
-  -- a PRE or REF that meets a column command to one of its banks is dropped
-  if FIX_SAME_CYCLE & col_ok & row_ok & issue_row.cmd != C_ACT then
-    if issue_row.cmd = C_REF then
-      row_ok := false;
-    elsif issue_row.bank = queue[issue_col.entry].bank then
-      row_ok := false;
-    endif;
-  endif;
-
-  -- with two slots a row command shares the cycle only as a one-clock
-  -- command ahead of the column command
-  if col_ok & row_ok then
-    row_ok := issue_row.cmd != C_ACT & row_slot < col_slot;
-  endif;
-
-  slot0_busy := false;
-
-  if row_ok then
-    if issue_row.cmd = C_ACT then
-      device_act(issue_row.bank, queue[issue_row.entry].row, row_slot);
-    elsif issue_row.cmd = C_PRE then
-      device_pre(issue_row.bank, row_slot);
-    else
-      device_ref(row_slot);
-      retire_refresh();
-    endif;
-    slot0_busy := issue_row.cmd = C_ACT & row_slot = SLOTS - 1;
-  endif;
-
-  if col_ok then
-    e := issue_col.entry;
-    device_col(queue[e].bank, queue[e].write, queue[e].row, col_slot);
-    slot0_busy := col_slot = SLOTS - 1;
-    if forced & forced_entry = e then
-      forced := false;
-      undefine forced_entry;
-    endif;
-    undefine queue[e];
-    queue[e].valid := false;
-    for k: entry_t do
-      older[k][e] := false;
-      older[e][k] := false;
-    endfor;
-  endif;
-end;
-
--- ready stage: the next command of each entry and whether its timers allow it
--- in the cycle in which a pick made from it would issue
-procedure ready_stage(var next: ready_array_t);
-var c: cmd_e;
-begin
-  for e: entry_t do
-    undefine next[e];
-    next[e].ready := false;
-    if queue[e].valid then
-      c := next_cmd(e);
-      next[e].cmd := c;
-      if c = C_COL then
-        next[e].ready := col_timer(e) < LOOK_AHEAD & refresh != REF_URGENT;
-      elsif c = C_ACT then
-        next[e].ready := row_timer(C_ACT, queue[e].bank) < LOOK_AHEAD & refresh = REF_NONE;
-      else
-        next[e].ready := row_timer(C_PRE, queue[e].bank) < LOOK_AHEAD;
-      endif;
-    endif;
+    assert !open[b] "REFsb with a bank open";
+    assert t_act[b] = 0 "REFsb before tRP";
+    bump(t_act[b], T_RFC);
   endfor;
 end;
 
-function older_than(a: entry_t; b: entry_t): boolean;
+-- one owner per bank: a row command serves the bank's owner only
+procedure check_owner(q: request_t);
+var b: bank_t;
 begin
-  return older[b][a];
+  b := bank_of(q);
+  if urgent_owns(b) then
+    assert is_owner(q) "row command to a bank for a request other than its urgent owner";
+  elsif batch_owns(b) then
+    assert is_batch(q) "row command to a bank the batch owns for a request outside it";
+  endif;
+  if open[b] & urgent_owns(b) then
+    assert open_row[b] != owner.row "PRE of the urgent owner's row";
+  endif;
 end;
 
--- select stages: oldest legal candidates with the masks, then the policy
-procedure select_stage(var next_col: pick_t; var next_row: pick_t);
-var col_pick: -1..ENTRIES-1;
-    row_pick: -1..ENTRIES-1;
-    row_urgent: boolean;
+procedure cycle(capture_in: boolean; read_in: boolean; read_bank: bank_t; read_row: row_e;
+                update_in: boolean);
+var exit: exit_e;
+    was_write: boolean;
+    empty_before: boolean;
+    stopped: boolean;
+    row_pick: request_t;
+    col_pick: request_t;
+    refreshed: boolean;
+    wrote: boolean;
+    column_bank: bank_t;
+    closing_bank: bank_t;
     closing: boolean;
-    b: bank_t;
+    served_owner: boolean;
+    next_bank: bank_t;
 begin
-  col_pick := -1;
-  row_pick := -1;
-  row_urgent := false;
+  -- decisions from the state at the start of the cycle
+  exit := mode_exit();
+  was_write := mode_write(mode);
+  empty_before := queue_released();
+  stopped := update = UPD_STOP | update = UPD_ACK;
 
-  for e: entry_t do
-    if queue[e].valid & ready[e].ready & ready[e].cmd = next_cmd(e) & !in_flight(queue[e].bank) then
-      b := queue[e].bank;
-      if ready[e].cmd = C_COL then
-        if of_mode(e) & !reserved_against(e) & !(queue[e].write & hold_writes()) then
-          if col_pick = -1 then
-            col_pick := e;
-          elsif older_than(e, col_pick) then
-            col_pick := e;
-          endif;
-        endif;
-      elsif !reserved_against(e)
-          & ((ready[e].cmd = C_PRE & (reserves(e) | !mode_hit_on(b))) | ready[e].cmd = C_ACT) then
-        if of_mode(e) | reserves(e) | !mode_uses(b) then
-          if row_pick = -1 then
-            row_pick := e;
-            row_urgent := is_urgent(e);
-          elsif (is_urgent(e) & !row_urgent) | (is_urgent(e) = row_urgent & older_than(e, row_pick)) then
-            row_pick := e;
-            row_urgent := is_urgent(e);
-          endif;
-        endif;
-      endif;
-    endif;
-  endfor;
-
-  clear_pick(next_col);
-  clear_pick(next_row);
-
-  if col_pick != -1 then
-    next_col.valid := true;
-    next_col.entry := col_pick;
-    next_col.cmd := C_COL;
-    next_col.bank := queue[col_pick].bank;
-  endif;
-
-  -- refresh closes its banks and takes the row slot once urgent
+  row_pick := clear_request();
+  col_pick := clear_request();
   closing := false;
-  if refresh = REF_URGENT then
-    for k: bank_t do
-      if open[k] & !in_flight(k) & !closing then
-        closing := true;
-        next_row.valid := true;
-        next_row.cmd := C_PRE;
-        next_row.bank := k;
-        next_row.entry := 0;
-      endif;
-    endfor;
-  endif;
-
-  if !closing & !(refresh = REF_URGENT & !all_closed()) then
-    if refresh != REF_NONE & all_closed() & !any_in_flight() then
-      next_row.valid := true;
-      next_row.cmd := C_REF;
-      next_row.entry := 0;
-    elsif row_pick != -1 then
-      next_row.valid := true;
-      next_row.entry := row_pick;
-      next_row.cmd := ready[row_pick].cmd;
-      next_row.bank := queue[row_pick].bank;
-    endif;
-  endif;
-end;
-
--- read and write batching; the oldest urgent request that holds its bank
--- decides the mode, which then stays until its column command has issued
-procedure choose_mode();
-var urgent: -1..ENTRIES-1;
-    switch_now: boolean;
-    reads_left: boolean;
-begin
-  reads_left := false;
-  urgent := -1;
-  for e: entry_t do
-    if queue[e].valid & queue[e].batch then reads_left := true; endif;
-    if is_urgent(e) & reserves(e) & hits(e) & (FIX_ONE_RESERVATION | !of_mode(e)) then
-      if queue[e].write | FIX_URGENT_SWITCH then
-        switch_now := t_col[queue[e].bank] < LOOK_AHEAD;
-      else
-        switch_now := col_timer(e) < SLOTS;
-      endif;
-      if switch_now then
-        if urgent = -1 then
-          urgent := e;
-        elsif older[urgent][e] then
-          urgent := e;
+  refreshed := false;
+  if !stopped then
+    if refresh != REF_IDLE then
+      for b: bank_t do
+        if !closing & open[b] & t_pre[b] = 0 & (refresh = REF_URGENT | !mode_hit_on(b)) then
+          closing := true;
+          closing_bank := b;
         endif;
-      endif;
+      endfor;
+      refreshed := !closing & forall b: bank_t do !open[b] & t_act[b] = 0 endforall;
     endif;
-  endfor;
-
-  if FIX_BATCH_RESERVE & mode = WRITE & !batch_open & count(false) > 0 & count(true) <= WM_LOW then
-    batch_open := true;
-    for e: entry_t do
-      if queue[e].valid & !queue[e].write then queue[e].batch := true; endif;
-    endfor;
-  endif;
-  if mode = READ & !reads_left then batch_open := false; endif;
-
-  if forced then
-    return;
+    if !closing & !refreshed then row_pick := pick_row(); endif;
+    col_pick := pick_column();
+    if col_pick.valid & closing then
+      if bank_of(col_pick) = closing_bank then col_pick := clear_request(); endif;
+    endif;
+    if col_pick.valid & row_pick.valid then
+      if bank_of(col_pick) = bank_of(row_pick) then col_pick := clear_request(); endif;
+    endif;
   endif;
 
-  if urgent != -1 then
-    mode := queue[urgent].write ? WRITE : READ;
-    forced := FIX_ONE_RESERVATION | !queue[urgent].write;
-    if forced then forced_entry := urgent; endif;
-  elsif mode = WRITE then
-    if (count(true) = 0 & count(false) > 0)
-        | (count(false) > 0 & count(true) <= WM_LOW & (!FIX_BATCH_RESERVE | batch_open)) then
-      mode := READ;
+  -- issue
+  served_owner := false;
+  if closing then
+    device_pre(closing_bank);
+  elsif refreshed then
+    device_refresh();
+    debt := debt - 1;
+    refresh := REF_IDLE;
+  elsif row_pick.valid then
+    check_owner(row_pick);
+    if open[bank_of(row_pick)] then
+      device_pre(bank_of(row_pick));
+    else
+      device_act(bank_of(row_pick), row_of(row_pick));
     endif;
-  elsif !reads_left & (count(true) >= WM_HIGH | (count(false) = 0 & count(true) > 0)) then
+  endif;
+
+  wrote := false;
+  if col_pick.valid then
+    column_bank := bank_of(col_pick);
+    assert column_allowed(column_bank) "column command to an owned bank off its owner's row";
+    device_column(column_bank, row_of(col_pick), col_pick.read);
+    column_seen := true;
+    wrote := !col_pick.read;
+    served_owner := col_pick.index = 0 & owner.valid & col_pick.read = owner.read;
+    if col_pick.read then remove_read(col_pick.index); else remove_write(col_pick.index); endif;
+  endif;
+
+  -- mode
+  if exit = P1 | exit = W3 | exit = W4 | (exit = U & mode_write(mode)) then
+    set_batch(true);
+    urgent_batch := exit = U;
+    if preparing() & update_phase = PHASE_WANTED then update_phase := PHASE_RUNNING; endif;
+  endif;
+  if exit = P3 | (exit = U & mode = READ) then set_batch(false); endif;
+
+  -- a formed batch is served within its bound, across a cut by R3
+  if !batch_left() then
+    undefine batch_wait;
+  elsif isundefined(batch_wait) then
+    batch_wait := 0;
+  else
+    assert batch_wait < BATCH_BOUND "read batch not served within its bound";
+    batch_wait := batch_wait + 1;
+  endif;
+
+  if exit = P1 then
+    mode := PREP;
+    prep_cycles := 0;
+    if refresh_wait > 0 then refresh_wait := refresh_wait - 1; endif;
+  elsif exit = P2 | exit = W3 | exit = W4 | (exit = U & mode_write(mode)) then
+    mode := READ;
+  elsif exit != NO_EXIT then
     mode := WRITE;
+    idle_cycles := 0;
+    if preparing() & update_phase = PHASE_RUNNING then update_phase := PHASE_DONE; endif;
+  endif;
+  if mode != PREP then undefine prep_cycles; endif;
+  if mode = PREP & exit != P1 then
+    assert prep_cycles < PREP_BOUND "Prep not left within its bound";
+    prep_cycles := prep_cycles + 1;
+  endif;
+  if mode = READ then urgent_batch := urgent_batch & batch_left(); else urgent_batch := false; endif;
+  if mode = WRITE & exit = NO_EXIT then
+    if wrote then idle_cycles := 0; elsif idle_cycles < IDLE_LIMIT then idle_cycles := idle_cycles + 1; endif;
+  endif;
+  if mode != WRITE then idle_cycles := 0; endif;
+
+  -- no two column mode switches without a column command between
+  if mode_write(mode) != was_write then
+    assert column_seen | empty_before "column mode switched twice without a column command";
+    column_seen := false;
+  endif;
+
+  -- refresh of capture's index, at a P1 or with no read pending at the low watermark
+  if refresh = REF_IDLE & debt > 0 & update = UPD_IDLE & write_count() <= WM_LOW
+      & (exit = P1 | read_count() = 0) then
+    refresh := REF_REQUESTED;
+  endif;
+  if refresh_wait = 0 then
+    assert debt < REFRESH_LIMIT "refresh debt above the limit";
+    debt := debt + 1;
+    refresh_wait := REFRESH_PHASES;
+  endif;
+  if debt = REFRESH_LIMIT then refresh := REF_URGENT; endif;
+
+  -- update: prepare, stop, then acknowledge once the data bus is quiet
+  if update = UPD_PREPARE then
+    if update_phase = PHASE_RUNNING & mode != PREP & read_count() = 0 then
+      update_phase := PHASE_DONE;
+    endif;
+    if update_phase = PHASE_WANTED & read_count() = 0 then update_phase := PHASE_DONE; endif;
+    if ((mode = WRITE | (mode = READ & read_count() = 0)) & update_phase = PHASE_DONE
+        & write_count() <= WM_LOW) | update_wait >= UPDATE_LIMIT / 2 then
+      update := UPD_STOP;
+    endif;
+  elsif update = UPD_STOP then
+    if data_busy = 0 then
+      update := UPD_ACK;
+      update_hold := 0;
+    endif;
+  elsif update = UPD_ACK then
+    if update_hold = UPDATE_CYCLES then
+      update := UPD_OVER;
+      undefine update_hold;
+      undefine update_wait;
+      undefine update_phase;
+    else
+      update_hold := update_hold + 1;
+    endif;
+  endif;
+  if update = UPD_PREPARE | update = UPD_STOP then
+    assert update_wait < UPDATE_LIMIT "update not acknowledged within phyupd_limit";
+    update_wait := update_wait + 1;
+  endif;
+  if update_in then
+    update := UPD_PREPARE;
+    update_wait := 0;
+    if mode != WRITE then
+      update_phase := PHASE_RUNNING;
+    elsif read_count() > 0 then
+      update_phase := PHASE_WANTED;
+    else
+      update_phase := PHASE_DONE;
+    endif;
+  endif;
+
+  -- urgent owner service
+  if served_owner then
+    undefine urgent_wait;
+  endif;
+
+  -- ages, timers and arrivals
+  for w: write_index do
+    if writes[w].valid & writes[w].age < AGE_CAP then writes[w].age := writes[w].age + 1; endif;
+  endfor;
+  for r: read_index do
+    if reads[r].valid & reads[r].age < AGE_CAP then reads[r].age := reads[r].age + 1; endif;
+  endfor;
+  for b: bank_t do
+    count_down(t_act[b]);
+    count_down(t_col[b]);
+    count_down(t_pre[b]);
+  endfor;
+  count_down(t_rd);
+  count_down(t_wr);
+  if data_busy > 0 then data_busy := data_busy - 1; endif;
+
+  -- host reads come no faster than write phases drain capture's backlog
+  if read_in then insert_read(read_bank, read_row); endif;
+  if exit = P1 | exit = W3 | exit = W4 | exit = U then read_credit := false; endif;
+  if mode = WRITE & write_count() <= WM_LOW & held = 0 then read_credit := true; endif;
+
+  if capture_in then
+    assert held < HEADROOM "capture record lost";
+    held := held + 1;
+    capture_wait := CAPTURE_GAP - 1;
+  elsif capture_wait > 0 then
+    capture_wait := capture_wait - 1;
+  endif;
+  if held > 0 & write_count() < WRITES then
+    insert_write(capture_bank);
+    held := held - 1;
+    next_bank := capture_bank;
+    for b: bank_t do
+      if b != capture_bank then next_bank := b; endif;
+    endfor;
+    capture_bank := next_bank;
+  endif;
+
+  -- the urgent bound stops while an update or a refresh holds the bus
+  find_owner();
+  if owner.valid then
+    if isundefined(urgent_wait) then
+      urgent_wait := 0;
+    elsif !stopped & refresh = REF_IDLE then
+      assert urgent_wait < URGENT_BOUND "urgent owner not served within the bound";
+      urgent_wait := urgent_wait + 1;
+    endif;
+  else
+    undefine urgent_wait;
   endif;
 end;
 
+ruleset first: bank_t do
 startstate
 begin
-  for e: entry_t do
-    undefine queue[e];
-    queue[e].valid := false;
-    undefine ready[e];
-    ready[e].ready := false;
-    for k: entry_t do older[e][k] := false; endfor;
+  for w: write_index do
+    undefine writes[w];
+    writes[w].valid := false;
+    for r: read_index do write_older[w][r] := false; endfor;
   endfor;
+  for r: read_index do
+    undefine reads[r];
+    reads[r].valid := false;
+  endfor;
+  undefine owner;
+  owner.valid := false;
+  held := 0;
+  capture_wait := 0;
+  capture_bank := first;
+  read_credit := true;
   mode := READ;
-  batch_open := false;
-  forced := false;
-  undefine forced_entry;
+  column_seen := false;
+  idle_cycles := 0;
+  undefine prep_cycles;
+  urgent_batch := false;
   for b: bank_t do
     open[b] := false;
     undefine open_row[b];
     t_act[b] := 0;
     t_col[b] := 0;
     t_pre[b] := 0;
-    t_ccd_l[b] := 0;
   endfor;
   t_rd := 0;
   t_wr := 0;
-  t_rrd := 0;
-  slot0_busy := false;
-  watch := -1;
-  undefine watch_wait;
-  refresh := REF_NONE;
-  undefine refresh_wait;
-  refreshed_in_watch := false;
-  clear_pick(sel_col);
-  clear_pick(sel_row);
-  clear_pick(mid_col);
-  clear_pick(mid_row);
-  clear_pick(issue_col);
-  clear_pick(issue_row);
+  data_busy := 0;
+  debt := 0;
+  refresh_wait := REFRESH_PHASES;
+  refresh := REF_IDLE;
+  update := UPD_IDLE;
+  undefine update_wait;
+  undefine update_hold;
+  undefine update_phase;
+  undefine urgent_wait;
+  undefine batch_wait;
 end;
+endruleset;
 
-procedure cycle(refresh_step: boolean);
-var next_ready: ready_array_t;
-    next_col: pick_t;
-    next_row: pick_t;
-begin
-  ready_stage(next_ready);
-  select_stage(next_col, next_row);
-  issue();
-  issue_col := mid_col;
-  issue_row := mid_row;
-  mid_col := sel_col;
-  mid_row := sel_row;
-  sel_col := next_col;
-  sel_row := next_row;
-  ready := next_ready;
-  choose_mode();
-  age_all();
-  tick();
-
-  if refresh_step then
-    refresh := REF_PENDING;
-    refresh_wait := 0;
-    refreshed_in_watch := watch != -1;
-  endif;
-end;
-
-function refresh_allowed(refresh_step: boolean): boolean;
-begin
-  return !refresh_step | (refresh = REF_NONE & !refreshed_in_watch);
-end;
-
--- one controller cycle, in which the environment may request a refresh, at
--- most once while a watched request waits because tREFI is far longer than
--- the service bound
-ruleset refresh_step: boolean do
+ruleset capture_in: boolean; update_in: boolean do
   rule "cycle"
-    refresh_allowed(refresh_step)
+    (!capture_in | capture_wait = 0) & (!update_in | update = UPD_IDLE)
   ==>
   begin
-    cycle(refresh_step);
+    cycle(capture_in, false, capture_bank, CAPTURE_ROW, update_in);
   end;
 endruleset;
 
--- the same with one request inserted at the end of the cycle
-ruleset write: boolean; b: bank_t; r: row_t; refresh_step: boolean do
-  rule "cycle with insert"
-    refresh_allowed(refresh_step)
+ruleset capture_in: boolean; update_in: boolean; b: bank_t; row: row_e do
+  rule "cycle with a host read"
+    (!capture_in | capture_wait = 0) & (!update_in | update = UPD_IDLE)
+    & read_credit & read_count() < READS
   ==>
-  var free: -1..ENTRIES-1;
   begin
-    cycle(refresh_step);
-    free := -1;
-    for e: entry_t do
-      if !queue[e].valid then free := e; endif;
-    endfor;
-    if free != -1 then
-      for k: entry_t do
-        older[free][k] := queue[k].valid;
-        older[k][free] := false;
-      endfor;
-      queue[free].valid := true;
-      queue[free].write := write;
-      queue[free].bank := b;
-      queue[free].row := r;
-      queue[free].age := 0;
-      queue[free].batch := false;
-      undefine ready[free];
-      ready[free].ready := false;
-    endif;
+    cycle(capture_in, true, b, row, update_in);
   end;
 endruleset;
 
 invariant "a closed bank has no open row"
   forall b: bank_t do open[b] | isundefined(open_row[b]) endforall;
-
-invariant "no request is picked twice"
-  !(sel_col.valid & mid_col.valid & sel_col.entry = mid_col.entry)
-  & !(sel_col.valid & issue_col.valid & sel_col.entry = issue_col.entry)
-  & !(mid_col.valid & issue_col.valid & mid_col.entry = issue_col.entry);
