@@ -120,10 +120,30 @@ Weaknesses found
        ``eph_props_progress`` of the merger is never triggered at the top
        level, because no test ends every stream.
    * - pipeline protocol model
-     - The pipeline model in ``model/`` still follows the previous mode
-       rules (exits W1 to W5 and R1 to R5, reservation levels) and was not
-       brought to the Write, Prep and Read machine. The machine itself is
-       proved in ``formal/sched_mode``.
+     - ``make model`` fails: ``model/pipeline.m`` checks the Write, Prep
+       and Read machine, bank ownership, refresh of capture's index and the
+       update's prepare phase at 2 banks, 3 writes and 2 reads (sizes in the
+       verification plan) and stops on two holds of the architecture's
+       ``switch_ok`` rule. PM1: in Read, writes to both banks arrive and R2
+       switches to Write before any WR, a due read phase then takes P1, and
+       in Prep the batch owns both banks and opens its rows. Expected: P2
+       within ``PrepLimit``. Seen: no WR can issue, so ``switch_ok`` stays
+       false, P2 and U never fire, and only P3 or a write to another bank
+       ends Prep. PM2: Prep ends by P2 with the only batch read in a bank
+       whose urgent owner is a write, open on the capture row. Expected: U
+       to Write within the urgent bound. Seen: neither the RD nor its PRE
+       may issue, so Read never issues a column command and no exit fires.
+       The proof in ``formal/sched_mode`` assumes that a phase issues its
+       first column command within 4 cycles, which excludes both. With
+       ``switch_ok`` also true while other owners hold every pending request
+       of the current queue (``OWNER_SWITCH``, not in the architecture) the
+       model stops at PM3: Prep entered before the first WR meets an urgent
+       REFsb, and P2 waits for a WR after tRP, tRFCsb and tRCD, beyond
+       ``PrepLimit`` + 4. It also loses a record after a read phase with a
+       chain in each bank followed by an update, which the model's 4 bursts
+       of headroom do not cover and which is not claimed against the
+       architecture's budget. The model leaves out the pipeline stages, more
+       than one bank index, forwarding, AXI writes and ``capture_age_cap``.
    * - specification questions from verification
      - Open readings: whether a COMMIT read in cycle A may cover bursts whose
        last data phase was in cycle A - 1, whether RECORDS counts a record
