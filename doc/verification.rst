@@ -711,8 +711,9 @@ run stopped first at case PM2 after 327,250 states and 8 s.
 
 Both cases are listed in the known issues. With ``OWNER_SWITCH`` set (a rule
 that is not in the architecture: ``switch_ok`` also holds while other owners
-hold every pending request of the current queue), both are gone. A run by
-hand with ``--max-errors 100`` then stops at a Prep that meets an urgent
-refresh before its first WR (case PM3) and at a lost record after a read
-phase with a chain in each bank followed by an update, after 6,220,720
-states and 224 s.
+hold every pending request of the current queue), a run by hand with
+``--max-errors 100`` reported 87 Prep bounds and 13 lost records, and no
+urgent bound, after 6,220,720 states and 224 s. The first Prep trace is a
+Prep that meets an urgent refresh before its first WR (case PM3), and the
+first loss trace is a read phase with a chain in each bank followed by an
+update. The other traces were not examined.
