@@ -137,7 +137,8 @@ Weaknesses found
        first column command within 4 cycles, which excludes both. With
        ``switch_ok`` also true while other owners hold every pending request
        of the current queue (``OWNER_SWITCH``, not in the architecture) the
-       urgent bound holds, and the first Prep failure is PM3: Prep entered before the first WR meets an urgent
+       urgent bound did not fail in a run cut at 100 errors, and the first
+       Prep failure is PM3: Prep entered before the first WR meets an urgent
        REFsb, and P2 waits for a WR after tRP, tRFCsb and tRCD, beyond
        ``PrepLimit`` + 4. It also loses a record after a read phase with a
        chain in each bank followed by an update, which the model's 4 bursts
