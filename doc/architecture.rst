@@ -251,12 +251,12 @@ A bank's owner is, in this order:
 3. nobody, and rules 1 and 2 decide.
 
 The urgent owner is found in two registered steps: each queue's age matrix
-gives its oldest urgent entry, and the two entries' age counters are
-compared. The older one is the owner, and a read wins a tie. Its bank, row
-and queue are registered, so the owner is two cycles behind the queues,
-which matters little for a request that has waited ``age_cap`` cycles. An
-owner whose bank is open on another row gets its PRE at once, without
-waiting for hits of either mode.
+gives its oldest urgent entry that is still pending, and the two entries'
+age counters are compared. The older one is the owner, and a read wins a
+tie. Its bank, row and queue are registered, so the owner is two cycles
+behind the queues, which matters little for a request that has waited
+``age_cap`` cycles. An owner whose bank is open on another row gets its PRE
+at once, without waiting for hits of either mode.
 
 The batch owns its banks as a group. In a bank owned by the batch, column
 commands go on while some batch read hits the open row, the PRE waits until

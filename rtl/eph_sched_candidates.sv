@@ -134,6 +134,7 @@ module eph_sched_candidates
   ) u_write_oldest (
       .clk(clk),
       .rst_n(rst_n),
+      .pending(wq_pending),
       .urgent(wq_urgent),
       .older(wq_older),
       .age(wq_age),
@@ -151,6 +152,7 @@ module eph_sched_candidates
   ) u_read_oldest (
       .clk(clk),
       .rst_n(rst_n),
+      .pending(rq_pending),
       .urgent(rq_urgent),
       .older(rq_older),
       .age(rq_age),

@@ -8,6 +8,7 @@ module eph_sched_oldest
     input logic clk,
     input logic rst_n,
 
+    input logic [Depth-1:0] pending,
     input logic [Depth-1:0] urgent,
     input logic [Depth-1:0][Depth-1:0] older,
     input logic [Depth-1:0][AgeWidth-1:0] age,
@@ -24,15 +25,21 @@ module eph_sched_oldest
     output logic [RowBits-1:0] entry_row
 );
 
+  logic [Depth-1:0] waiting;
   logic [Depth-1:0] oldest;
   logic [Depth-1:0] live;
+
+  // Search only urgent entries that are still pending. The urgent flag drops a cycle after
+  // pending does, so a request that has just issued would otherwise be found once more, and
+  // the search would come up empty for a cycle and hand its owner to the other queue.
+  assign waiting = urgent & pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oldest <= '0;
     end else begin
       for (int index = 0; index < Depth; index++) begin
-        oldest[index] <= urgent[index] && (older[index] & urgent) == '0;
+        oldest[index] <= waiting[index] && (older[index] & waiting) == '0;
       end
     end
   end
