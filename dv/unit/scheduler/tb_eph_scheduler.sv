@@ -37,6 +37,10 @@ module tb_eph_scheduler;
   logic [RqDepth-1:0] rq_due;
   logic [RqDepth-1:0][CFG.age_width-1:0] rq_age;
   logic [RqIndexWidth:0] rq_count;
+  logic [WqDepth-1:0] wq_urgent_next;
+  logic [WqDepth-1:0] wq_capture_old_next;
+  logic [RqDepth-1:0] rq_urgent_next;
+  logic [RqDepth-1:0] rq_due_next;
 
   logic col_issue_valid;
   eph_col_issue_t col_issue;
@@ -187,8 +191,8 @@ module tb_eph_scheduler;
       wq_pending[i] = wq[i].valid && !behind;
       wq_addr[i] = pack_addr(wq[i].bank, wq[i].row, wq[i].col);
       wq_row_hit[i] = wq[i].valid && model_open[wq[i].bank] && model_row[wq[i].bank] == wq[i].row;
-      wq_urgent[i] = wq_pending[i] && wq[i].age >= int'(policy.age_cap);
-      wq_capture_old[i] = wq_pending[i] && wq[i].capture &&
+      wq_urgent_next[i] = wq_pending[i] && wq[i].age >= int'(policy.age_cap);
+      wq_capture_old_next[i] = wq_pending[i] && wq[i].capture &&
           wq[i].age >= int'(policy.capture_age_cap);
       wq_age[i] = CFG.age_width'(wq[i].age > AgeMax ? AgeMax : wq[i].age);
       count += int'(wq[i].valid);
@@ -203,12 +207,27 @@ module tb_eph_scheduler;
       rq_blocked[i] = 1'b0;
       rq_addr[i] = pack_addr(rq[i].bank, rq[i].row, rq[i].col);
       rq_row_hit[i] = rq[i].valid && model_open[rq[i].bank] && model_row[rq[i].bank] == rq[i].row;
-      rq_urgent[i] = rq[i].valid && rq[i].age >= int'(policy.age_cap);
-      rq_due[i] = rq[i].valid && rq[i].age >= int'(policy.batch_time);
+      rq_urgent_next[i] = rq[i].valid && rq[i].age >= int'(policy.age_cap);
+      rq_due_next[i] = rq[i].valid && rq[i].age >= int'(policy.batch_time);
       rq_age[i] = CFG.age_width'(rq[i].age > AgeMax ? AgeMax : rq[i].age);
       count += int'(rq[i].valid);
     end
     rq_count = (RqIndexWidth + 1)'(count);
+  end
+
+  // the queues register their age flags, so the flags trail pending and age by a cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_urgent <= '0;
+      wq_capture_old <= '0;
+      rq_urgent <= '0;
+      rq_due <= '0;
+    end else begin
+      wq_urgent <= wq_urgent_next;
+      wq_capture_old <= wq_capture_old_next;
+      rq_urgent <= rq_urgent_next;
+      rq_due <= rq_due_next;
+    end
   end
 
   // outputs of the cycle that ends at the next edge
@@ -1398,6 +1417,49 @@ module tb_eph_scheduler;
     policy.batch_time = 16'd256;
   endtask
 
+  // Forty urgent write hits in banks 0 to 3 are older than an urgent read hit in bank 9. The
+  // mode is Write when they fall urgent, and ingress pressure keeps P1 off. Each WR hands the
+  // owner to the next write, never to the read, so the read issues only after every older write.
+  task automatic test_urgent_owner_handoff();
+    int r;
+    int w;
+    int last_write;
+    int writes[$];
+    policy.age_cap = 12'd100;
+    policy.batch_time = 16'd64;
+    restart("urgent owner handed from write to write");
+    for (int bank = 0; bank < 4; bank++) open_row(bank, 5);
+    open_row(9, 3);
+    push(1, 0, 5, 63, w);
+    wait_issue(w, 400, "handoff");
+    capture_pressure = 1'b1;
+    hold = 1'b1;
+    step(4);
+    for (int i = 0; i < 40; i++) begin
+      int id;
+      push(1, i % 4, 5, i / 4, id);
+      writes.push_back(id);
+    end
+    step(5);
+    push(0, 9, 3, 1, r);
+    step(int'(policy.age_cap) + 20);
+    hold = 1'b0;
+    wait_issue(r, 1000, "handoff");
+    capture_pressure = 1'b0;
+    drain(2000, "handoff");
+    last_write = 0;
+    foreach (writes[i]) begin
+      if (issue_time[writes[i]] > issue_time[r])
+        $fatal(1, "handoff: read issued at %0d ahead of the older write %0d at %0d, switches%s",
+               issue_time[r], writes[i], issue_time[writes[i]], switch_list(0));
+      if (issue_time[writes[i]] > last_write) last_write = issue_time[writes[i]];
+    end
+    $display("  last older write at %0d, read at %0d, switches%s", last_write, issue_time[r],
+             switch_list(0));
+    policy.age_cap = 12'd1000;
+    policy.batch_time = 16'd256;
+  endtask
+
   // Three reads to rows 1, 2 and 3 of bank 5 fall due together while writes to banks 16 to 19
   // keep a write hit pending. All three issue in one read phase, oldest first.
   task automatic test_read_chain();
@@ -1696,6 +1758,7 @@ module tb_eph_scheduler;
     test_urgent_owner(0);
     test_urgent_owner(1);
     test_urgent_owner(2);
+    test_urgent_owner_handoff();
     test_read_chain();
     test_idle_sources();
     test_init_events();
