@@ -10,6 +10,8 @@ module tb_eph_scheduler;
   localparam int RqIndexWidth = $clog2(RqDepth);
   localparam int Never = -100000;
   localparam int AgeMax = (1 << CFG.age_width) - 1;
+  // an issued write keeps its entry, and its place in the age matrix, until its data has left
+  localparam int WriteDrainCycles = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -143,6 +145,7 @@ module tb_eph_scheduler;
     int row;
     int col;
     bit capture;
+    int drain;
   } entry_t;
 
   typedef struct {
@@ -184,18 +187,18 @@ module tb_eph_scheduler;
       behind = 0;
       for (int j = 0; j < WqDepth; j++) begin
         wq_older[i][j] = wq[i].valid && wq[j].valid && wq[j].seq < wq[i].seq;
-        if (wq_older[i][j] && wq[j].bank == wq[i].bank && wq[j].row == wq[i].row &&
-            wq[j].col == wq[i].col)
+        if (wq_older[i][j] && wq[j].drain == 0 && wq[j].bank == wq[i].bank &&
+            wq[j].row == wq[i].row && wq[j].col == wq[i].col)
           behind = 1;
       end
-      wq_pending[i] = wq[i].valid && !behind;
+      wq_pending[i] = wq[i].valid && wq[i].drain == 0 && !behind;
       wq_addr[i] = pack_addr(wq[i].bank, wq[i].row, wq[i].col);
       wq_row_hit[i] = wq[i].valid && model_open[wq[i].bank] && model_row[wq[i].bank] == wq[i].row;
       wq_urgent_next[i] = wq_pending[i] && wq[i].age >= int'(policy.age_cap);
       wq_capture_old_next[i] = wq_pending[i] && wq[i].capture &&
           wq[i].age >= int'(policy.capture_age_cap);
       wq_age[i] = CFG.age_width'(wq[i].age > AgeMax ? AgeMax : wq[i].age);
-      count += int'(wq[i].valid);
+      count += int'(wq[i].valid && wq[i].drain == 0);
     end
     wq_count = (WqIndexWidth + 1)'(count);
     count = 0;
@@ -245,8 +248,8 @@ module tb_eph_scheduler;
     seen_ref_done = rst_n && ref_done_valid;
   end
 
-  // the model changes just after the edge, as the queue flops would; entries age, free on
-  // col_issue and take inserts, and row-hit bits follow bank_evt
+  // the model changes just after the edge, as the queue flops would; entries age, reads free on
+  // col_issue and writes once drained, inserts are taken, and row-hit bits follow bank_evt
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (wq[i]) wq[i].valid = 0;
@@ -266,7 +269,7 @@ module tb_eph_scheduler;
                 cycle,
                 seen_col.entry
             );
-          wq[seen_col.entry[WqIndexWidth-1:0]].valid = 0;
+          wq[seen_col.entry[WqIndexWidth-1:0]].drain = WriteDrainCycles;
         end else begin
           if (!rq_pending[seen_col.entry[RqIndexWidth-1:0]])
             $fatal(
@@ -310,7 +313,7 @@ module tb_eph_scheduler;
             continue;
           end
           wq[slot] = '{1, request.id, next_seq, 0, request.bank, request.row, request.col,
-                       request.capture};
+                       request.capture, 0};
         end else begin
           for (int i = 0; i < RqDepth; i++)
           if (!rq[i].valid && slot < 0 && !(seen_col_valid && !seen_col.write &&
@@ -320,10 +323,18 @@ module tb_eph_scheduler;
             overflow_count++;
             continue;
           end
-          rq[slot] = '{1, request.id, next_seq, 0, request.bank, request.row, request.col, 0};
+          rq[slot] = '{1, request.id, next_seq, 0, request.bank, request.row, request.col, 0, 0};
         end
         insert_cycle[request.id] = cycle;
         next_seq++;
+      end
+
+      // drained writes free their entries after the inserts, as the queue's do
+      foreach (wq[i]) begin
+        if (wq[i].valid && wq[i].drain > 0) begin
+          wq[i].drain--;
+          if (wq[i].drain == 0) wq[i].valid = 0;
+        end
       end
     end
   end
