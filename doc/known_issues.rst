@@ -37,23 +37,16 @@ Failing tests and missed targets
        that index requested before the batch formed, as the budget allows,
        but the REFsb waited for write recovery after capture's last WR in
        Read, which the budget's 127-cycle term does not cover fully.
-   * - refresh_limit_midburst
-     - The scheduler's assertion ``eph_sched_owner_oldest`` fires 112 times:
-       a read with age 1,011 holds the urgent owner while urgent writes
-       with ages up to 1,193 wait. The test's own checks (refresh deadline,
-       device timing, data) pass. The oldest urgent write is apparently not
-       reported by its queue's search in this case, so the order across
-       both queues (protocol model case M3) holds in urgent_pair_one_bank
-       but not under a flood of urgent writes. Not yet traced.
    * - mutant rows that survive or cannot run
-     - Row 36 (refresh ahead of an urgent request reversed) is not run,
-       because its test, refresh_limit_midburst, fails on the unchanged
-       tree. Row 49 (the self-refresh request flag set on the fall-back to
-       Active) survives and looks equivalent, but no proof closed. Row 51
-       (the reset of the refresh unit's list of indices capture has left
-       inverted) survives the power unit testbench, which does not check
-       which index a REFsb at the dwell boundary goes to. Rows 22, 26 and 33
-       left the table (22 and 26 do not elaborate, 33's line is gone).
+     - Row 36 (refresh ahead of an urgent request reversed) survives
+       refresh_limit_midburst, which issues the same commands with the
+       fault, so that test never offers a refresh and an urgent request to
+       the pick stage together. Row 49 (the self-refresh request flag set
+       on the fall-back to Active) survives and looks equivalent, but no
+       proof closed. Row 51 (the reset of the refresh unit's list of
+       indices capture has left inverted) survives the power unit
+       testbench, which does not check which index a REFsb at the dwell
+       boundary goes to. Rows 22, 26 and 33 left the table (22 and 26 do not elaborate, 33's line is gone).
    * - hold of the ingress laid out alone
      - On this revision ``eph_ingress`` misses hold at the fast corner by
        1.6 ps (``make pnr``), after 9,000 hold buffers at its stream inputs.
