@@ -483,6 +483,42 @@ module tb_eph_power;
     $display("capture steering: REFsb order %p then 1", order);
   endtask
 
+  // Dwell boundary from index 2 to 3 with the round still empty. The index capture left holds
+  // queued writes for a few cycles, so index 0, the one after capture's, goes first, then index 2
+  // at once, ahead of the free index 1.
+  task automatic case_dwell_boundary();
+    int order[$];
+    int start;
+    restart(0, 0);
+    queues_empty = 1'b0;
+    capture_next_index = 2'd2;
+    capture_index_busy = '1;
+    ref_stall = 1;
+    wait_cycles(3);
+    capture_state = CapArmed;
+    capturing = 1'b1;
+    wait_cycles(20);
+    check(!ref_valid, "REFsb requested with every index busy");
+
+    capture_next_index = 2'd3;
+    capture_index_busy = 4'b1100;
+    wait_cycles(4);
+    check(ref_valid && !ref_req.all && ref_req.index == 2'd0,
+          $sformatf("request %0d to index %0d while capture's old index is busy, expected 0",
+                    ref_valid, ref_req.index));
+
+    capture_index_busy = 4'b1000;
+    start = issued.size();
+    ref_stall = 0;
+    wait_cycles(40);
+    for (int i = start; i < issued.size(); i++)
+      if (issued[i].cmd == CmdRefsb) order.push_back(issued[i].index);
+    check(order.size() == 3 && order[0] == 0 && order[1] == 2 && order[2] == 1,
+          $sformatf("REFsb order %p after the dwell boundary, expected '{0, 2, 1}", order));
+    check(u_refresh.round_done == 4'b0111, "capture's new index refreshed before the limit");
+    $display("dwell boundary: REFsb order %p", order);
+  endtask
+
   // With write_low, an owed round that lacks only capture's index takes it urgent before the
   // limit. Without it, the index waits for the limit, and a pull-in round never takes it.
   task automatic case_own_index_at_low();
@@ -674,6 +710,7 @@ module tb_eph_power;
     case_ctrl_update_wake();
     case_disabled();
     case_capture_steering();
+    case_dwell_boundary();
     case_own_index_at_low();
     case_own_index_at_read_phase();
     case_batch_index();
