@@ -1398,6 +1398,50 @@ module tb_eph_scheduler;
     policy.batch_time = 16'd256;
   endtask
 
+  task automatic wait_refresh(int limit, string name);
+    int waited;
+    waited = 0;
+    while (ref_valid) begin
+      step();
+      waited++;
+      if (waited > limit) $fatal(1, "%s: refresh not done after %0d cycles", name, limit);
+    end
+  endtask
+
+  // A REFab holds every bank for tRFC, during which a read to bank 0 turns urgent and a REFsb of
+  // index 1 is requested. Both wait for the same tRFC. An urgent REFsb goes first among row
+  // commands, and one that is not urgent waits for the urgent owner's ACT.
+  task automatic test_refresh_beside_owner(bit urgent_refresh);
+    int r;
+    int refab_time;
+    int act_time;
+    int ref_time;
+    policy.age_cap = 12'd20;
+    restart(urgent_refresh ? "urgent REFsb beside an urgent read" : "REFsb beside an urgent read");
+    request_refresh(1, 0, 0);
+    wait_refresh(200, "refresh beside owner");
+    refab_time = find_log(CmdRefab, 0, 0);
+    push(0, 0, 5, 1, r);
+    step(int'(policy.age_cap) + 10);
+    request_refresh(0, 1, urgent_refresh);
+    if (cycle * DfiPhases >= refab_time + int'(timing.trfc) - 16)
+      $fatal(1, "refresh beside owner: tRFC over before both requests were made");
+
+    wait_issue(r, 400, "refresh beside owner");
+    wait_refresh(400, "refresh beside owner");
+    act_time = find_log(CmdAct, 0, 0);
+    ref_time = find_log(CmdRefsb, BankGroups, 0);
+    if (urgent_refresh && !(ref_time < act_time))
+      $fatal(1, "refresh beside owner: urgent REFsb at %0d after the owner's ACT at %0d", ref_time,
+             act_time);
+    if (!urgent_refresh && !(act_time < ref_time))
+      $fatal(1, "refresh beside owner: REFsb at %0d ahead of the owner's ACT at %0d", ref_time,
+             act_time);
+    $display("  REFab %0d, then ACT %0d and REFsb %0d", refab_time, act_time, ref_time);
+    drain(1000, "refresh beside owner");
+    policy.age_cap = 12'd1000;
+  endtask
+
   // Three reads to rows 1, 2 and 3 of bank 5 fall due together while writes to banks 16 to 19
   // keep a write hit pending. All three issue in one read phase, oldest first.
   task automatic test_read_chain();
@@ -1696,6 +1740,8 @@ module tb_eph_scheduler;
     test_urgent_owner(0);
     test_urgent_owner(1);
     test_urgent_owner(2);
+    test_refresh_beside_owner(0);
+    test_refresh_beside_owner(1);
     test_read_chain();
     test_idle_sources();
     test_init_events();
