@@ -45,15 +45,15 @@ Failing tests and missed targets
        reported by its queue's search in this case, so the order across
        both queues (protocol model case M3) holds in urgent_pair_one_bank
        but not under a flood of urgent writes. Not yet traced.
-   * - mutant rows that survive or cannot run
-     - Row 36 (refresh ahead of an urgent request reversed) is not run,
-       because its test, refresh_limit_midburst, fails on the unchanged
-       tree. Row 49 (the self-refresh request flag set on the fall-back to
-       Active) survives and looks equivalent, but no proof closed. Row 51
-       (the reset of the refresh unit's list of indices capture has left
-       inverted) survives the power unit testbench, which does not check
-       which index a REFsb at the dwell boundary goes to. Rows 22, 26 and 33
-       left the table (22 and 26 do not elaborate, 33's line is gone).
+   * - mutant row 49
+     - Row 49 (the self-refresh request flag set on the fall-back to
+       Active) is equivalent, because Active clears the flag in the next
+       cycle and no output reads it there. eqy proves it with ``state`` and
+       ``sre_requested`` left unmatched and abc pdr as the engine, but the
+       proof that ``mutants.py`` writes matches every register and uses
+       k-induction, under which the row survives. Rows 36 and 51 are killed
+       by the scheduler and power unit testbenches. Rows 22, 26 and 33 left
+       the table (22 and 26 do not elaborate, 33's line is gone).
    * - hold of the ingress laid out alone
      - On this revision ``eph_ingress`` misses hold at the fast corner by
        1.6 ps (``make pnr``), after 9,000 hold buffers at its stream inputs.
@@ -146,7 +146,7 @@ Checks not run in CI
        mutants`` runs every row, which took 41 minutes on a loaded machine,
        over the half hour that CI aims at. Most of that time is the first
        build of each named top-level test. The power and refresh rows run
-       there too, because rows 49 and 51 survive (above).
+       there too, because row 49 survives (above).
    * - deep formal tasks
      - ``make formal-deep`` runs outside CI for its run time. It repeats the
        merger proof one cycle deeper (depth 14, 13 with flush) and proves

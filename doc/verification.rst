@@ -247,13 +247,19 @@ engine's places every command kind at look-ahead 3 and 4 against spacings
 computed from the timing set, also as the first command after a flush. One
 set has tWTR_S above tWTR_L, so that the flush's rank read spacing alone
 decides the first read. The power unit's runs the power and refresh
-units against a scheduler stand-in, and the init player's checks bank
+units against a scheduler stand-in. At a dwell boundary with an empty
+round, the index after capture's new one must be refreshed first while the
+index capture left still holds queued writes, and the index it left next,
+ahead of any other free index. The init player's checks bank
 events, the flush and updates during a table. The merger's
 drives 3 and 8 streams with random bounds and records and checks the output
 against a stable sort. The scheduler's drives the queue and refresh
 interfaces from a small queue model and checks every command against the
 device model's timing rules, the worked example, and that every request is
-served within the age cap plus the longest conflict and refresh.
+served within the age cap plus the longest conflict and refresh. When an
+urgent read and a REFsb of another index wait for the same REFab's tRFC, an
+urgent REFsb must go before the read's ACT and one that is not urgent after
+it.
 
 Formal proofs
 -------------
