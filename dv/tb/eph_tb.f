@@ -9,3 +9,5 @@ dv/tb/eph_cover.sv
 dv/tb/eph_tb.sv
 formal/merger/eph_merger_props.sv
 dv/tb/eph_merger_check.sv
+dv/tb/eph_merger_drain.sv
+dv/tb/eph_dfi_trace.sv

@@ -8,6 +8,9 @@ package eph_tb_pkg;
   localparam logic [1:0] RespSlverr = 2'd2;
   localparam logic [1:0] RespDecerr = 2'd3;
 
+  // cycles in which the top-level merger drained with every stream ended
+  int unsigned merger_drain_cycles = 0;
+
   typedef struct {
     longint t;
     eph_cmd_e cmd;

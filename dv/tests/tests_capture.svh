@@ -7,6 +7,7 @@
 `include "capture/load_cases.svh"
 `include "capture/window_cases.svh"
 `include "capture/update_refresh_cases.svh"
+`include "capture/stream_end_cases.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -27,5 +28,7 @@
   `EPH_TEST(all_ones_ts)
   `EPH_TEST(update_on_capture_refresh)
   `EPH_TEST(refresh_meets_due_read)
+  `EPH_TEST(all_streams_end)
+  `EPH_TEST(stream_end_in_loss)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);
