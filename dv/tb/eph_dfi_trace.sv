@@ -33,7 +33,10 @@ module eph_dfi_trace
     if ($value$plusargs("dfi_trace=%s", path)) begin
       fd = $fopen(path, "w");
       if (fd == 0) $error("dfi_trace: cannot open %s", path);
-      else $fdisplay(fd, "# C cycle slot cmd bg bank | U cycle req ack | A cycle | R cycle | M cycle records");
+      else
+        $fdisplay(
+            fd, "# C cycle slot cmd bg bank | U cycle req ack | A cycle | R cycle | M cycle records"
+        );
     end
     foreach (bound[s]) bound[s] = '0;
   end

@@ -14,7 +14,8 @@ module eph_merger_drain #(
 
   // the drain of eph_props_progress, seen while the tree still sends records
   always @(posedge clk)
-    if (rst_n && in_valid == '0 && in_bound == '1 && out_ready && out_valid) merger_drain_cycles++;
+    if (rst_n && in_valid == '0 && in_bound == '1 && out_ready && out_valid)
+      merger_drain_cycles++;
 
 endmodule
 
