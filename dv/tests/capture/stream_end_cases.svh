@@ -30,6 +30,7 @@
   task automatic end_expect_drained(input string when, input longint timeout = 20_000);
     eph_ref_pkg::eph_ref_capture capture = cap_model.current();
     longint kept = end_kept();
+    longint paired = 2 * (kept / 2);
     longint start = cycle;
     logic [63:0] records;
     logic [63:0] commit;
@@ -39,28 +40,27 @@
     forever begin
       read_status64(RegRecordsLo, records);
       read_status64(RegCommitLo, commit);
-      if (longint'(records) >= 2 * (kept / 2) && commit[AddrWidth-1:0] == capture.addr(2 * (kept / 2)))
-        break;
+      if (longint'(records) >= paired && commit[AddrWidth-1:0] == capture.addr(paired)) break;
       if (cycle - start > timeout) break;
       wait_cycles(32);
     end
     cap_state(state);
-    $display("stream_end: %s: %0d records kept, RECORDS %0d, COMMIT %09h, state %0d after %0d cycles",
+    $display("stream_end: %s: %0d records kept, RECORDS %0d, COMMIT %09h, state %0d after %0d",
              when, kept, records, commit, state, cycle - start);
     cap_expect(state == 3'(CapArmed), $sformatf("%s: state %0d", when, state));
     cap_expect(longint'(records) == kept || (kept % 2 == 1 && longint'(records) == kept - 1),
                $sformatf("%s: RECORDS %0d, %0d records kept", when, records, kept));
-    cap_expect(commit[AddrWidth-1:0] == capture.addr(2 * (kept / 2)),
+    cap_expect(commit[AddrWidth-1:0] == capture.addr(paired),
                $sformatf("%s: COMMIT %09h, expected %09h for the %0d paired records", when, commit,
-                         capture.addr(2 * (kept / 2)), 2 * (kept / 2)));
+                         capture.addr(paired), paired));
     u_apb.read_ok(RegIrqStatus, word);
-    cap_expect((word & IrqCaptureDone) == 0, $sformatf("%s: CAPTURE_DONE raised while armed", when));
+    cap_expect((word & IrqCaptureDone) == 0, $sformatf("%s: CAPTURE_DONE while armed", when));
 
     // an odd last record waits for a partner, so only an even count says the writes are done
     if (kept % 2 == 0) begin
       u_apb.read_ok(RegState, word);
-      cap_expect((word & StateWritesBusy) == 0, $sformatf("%s: WRITES_BUSY with every record committed",
-                                                          when));
+      cap_expect((word & StateWritesBusy) == 0,
+                 $sformatf("%s: WRITES_BUSY with every record committed", when));
     end
   endtask
 
@@ -86,9 +86,10 @@
     u_axi.rready_rate = 600;
     for (longint i = first; i < capture.stored;) begin
       longint beats = capture.stored - i;
+      longint to_wrap = capture.slots() - i % capture.slots();
       eph_axi_txn t;
       if (beats > EndReadBeats) beats = EndReadBeats;
-      if (beats > capture.slots() - i % capture.slots()) beats = capture.slots() - i % capture.slots();
+      if (beats > to_wrap) beats = to_wrap;
       t = u_axi.new_read($urandom_range(15), capture.addr(i), int'(beats) - 1);
       u_axi.start_read(t);
       reads.push_back(t);
@@ -107,14 +108,14 @@
       foreach (reads[r].data[beat]) begin
         longint index = first_index[r] + beat;
         cap_checks++;
-        if (reads[r].resp[beat] != RespOkay || reads[r].data[beat] != capture.merged[index].rec) begin
-          bad++;
-          if (bad <= 5)
-            cap_fail($sformatf("trace record %0d at %09h: resp %0d, read %s, model %s", index,
-                               capture.addr(index), reads[r].resp[beat],
-                               eph_ref_pkg::eph_ref_format(eph_record_t'(reads[r].data[beat])),
-                               eph_ref_pkg::eph_ref_format(capture.merged[index].rec)));
-        end
+        if (reads[r].resp[beat] == RespOkay && reads[r].data[beat] == capture.merged[index].rec)
+          continue;
+        bad++;
+        if (bad <= 5)
+          cap_fail($sformatf("trace record %0d at %09h: resp %0d, read %s, model %s", index,
+                             capture.addr(index), reads[r].resp[beat],
+                             eph_ref_pkg::eph_ref_format(eph_record_t'(reads[r].data[beat])),
+                             eph_ref_pkg::eph_ref_format(capture.merged[index].rec)));
       end
     end
     if (bad > 5) cap_fail($sformatf("%0d trace records read wrong in all", bad));
@@ -145,17 +146,23 @@
     u_streams.start();
     cap_run(3000, 64);
 
-    // the last stream's heartbeat stands still for 400 cycles, then trails by that much
+    // The last stream goes quiet, and its heartbeat stands still for 150 cycles, then trails by
+    // that much. A record of its own would pass the others' records, and a longer lag can hold
+    // enough records to fill the write queue, which stalls the merger's output at the end.
     for (int s = 0; s < CFG.num_streams; s++) order.push_back(s);
     end_shuffle(order);
     last = order.pop_back();
-    u_streams.heartbeat_lag[last] = 400;
+    u_streams.silent[last] = 1;
+    u_streams.heartbeat_lag[last] = 150;
     $display("stream_end: stream %0d ends last, ending order %p", last, order);
     foreach (order[i]) begin
       cap_run(60 + $urandom_range(200), 32);
-      end_stream(order[i], (i == 0) ? 0 : $urandom_range(20), i == 0);
+      end_stream(order[i], (i == 0 || i == order.size() - 1) ? 0 : $urandom_range(20),
+                 i == 0 || i == order.size() - 1);
     end
-    cap_run(100, 32);
+
+    // a final record still held when the last stream ends
+    wait_cycles(20 + $urandom_range(20));
     end_stream(last, 0);
     cap_run(400, 16);
     end_expect_drained("every stream ended");
@@ -172,6 +179,7 @@
   // a stream ends during its loss episode; its marker still sorts ahead of later records
   task automatic test_stream_end_in_loss();
     eph_ref_pkg::eph_ref_capture capture;
+    eph_ref_pkg::eph_ref_lane lane;
     eph_buffer_cfg_t buffer = cap_buffer(64'h500, 128, 0, 0);
     int order[$];
     logic [31:0] word;
@@ -221,13 +229,13 @@
 
     end_disarm();
     capture = cap_finish();
-    cap_expect(cap_model.lanes[EndLossyStream].markers == 1 && cap_model.lanes[EndLossyStream].dropped == 56,
-               $sformatf("model: %0d markers, %0d dropped", cap_model.lanes[EndLossyStream].markers,
-                         cap_model.lanes[EndLossyStream].dropped));
+    lane = cap_model.lanes[EndLossyStream];
+    cap_expect(lane.markers == 1 && lane.dropped == 56,
+               $sformatf("model: %0d markers, %0d dropped", lane.markers, lane.dropped));
     cap_expect_no_loss();
     u_apb.read_ok(reg_loss_stream(EndLossyStream), word);
-    cap_expect(word == cap_model.lanes[EndLossyStream].dropped,
-               $sformatf("LOSS_STREAM(%0d) %0d, model %0d", EndLossyStream, word, cap_model.lanes[EndLossyStream].dropped));
+    cap_expect(word == lane.dropped,
+               $sformatf("LOSS_STREAM(%0d) %0d, model %0d", EndLossyStream, word, lane.dropped));
     cap_check_capture(capture);
     end_read_trace(capture);
     end_expect_drain_seen();
