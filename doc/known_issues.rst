@@ -117,8 +117,9 @@ Weaknesses found
        points are sampled from the ports as stand-ins for internal events
        (FIFO occupancy, the tag window, the holding register, mode switches),
        so a hit shows the stimulus, not the internal state.
-       ``eph_props_progress`` of the merger is never triggered at the top
-       level, because no test ends every stream.
+       ``eph_props_progress`` of the merger is triggered at the top level
+       only by all_streams_end and stream_end_in_loss, for a few cycles at
+       the end of each, and no planted fault has fired it there.
    * - pipeline protocol model
      - The pipeline model in ``model/`` still follows the previous mode
        rules (exits W1 to W5 and R1 to R5, reservation levels) and was not

@@ -41,6 +41,12 @@ Testbench
      - capture (ingress, loss episodes, merge order, layout, trigger,
        pointers), host ordering (global R and B order, forwarding, partial
        blocking, error responses) and registers
+   * - DFI trace
+     - with ``+dfi_trace=PATH``, every DFI command, PHY update edge, AR
+       handshake and first R beat, and the records that the stream bounds
+       release to the merger. ``dv/tb/dfi_trace_summary.py`` prints the slow
+       reads with their timeline and the capture backlog's drain after each
+       update and refresh
 
 Every test starts from a random initial state of the flops (Verilator's
 random reset), runs on a fixed seed, and fails on any assertion, any device
@@ -201,6 +207,21 @@ fixed seed. The tests in
        heartbeat ends its stream, and the other streams merge without a
        flush
      - ended stream at every tree level
+   * - all_streams_end
+     - the streams end one at a time, in a random order, while a stream
+       whose heartbeat stands still holds the others' records in the merger,
+       two of them with a record in the cycle of their all-ones heartbeat.
+       The last end releases them: every record is handed on and the paired
+       ones committed while armed. DISARM then gives Done, a half burst for
+       an odd count and ``IRQ_CAPTURE_DONE``, and the buffer image, commit
+       pointer and an AXI read of the whole wrapped trace match the model
+     - merger drained with every stream ended (``eph_props_progress``)
+   * - stream_end_in_loss
+     - a stream ends in the middle of a loss episode while the merger is held:
+       its marker is written after the stream's heartbeat is all ones, sorts
+       ahead of the later records of the other streams, and is counted in
+       ``LOSS_STREAM``, then the trace is checked as in all_streams_end
+     - stream ended with a marker pending
    * - power_registers
      - T_POWER and CAPTURE_AGE reset values and masks, the new LOAD_TIMING
        refusals, STATE.POWER and the entry counters
@@ -429,9 +450,10 @@ short (worked_example) fired ``eph_timing_trcd``, a look-ahead one cycle too
 long fired six of the ``eph_timing_look_*`` assertions, and tPD left out of
 the power-down exit timer (pd_entry_exit) fired
 ``eph_timing_look_power_down_exit``. Two properties rest on the proofs
-alone. The top-level tests never drain every stream, so
-``eph_props_progress`` is never triggered there, and PDX left out of the
-hold timer, which enforces tXP, passed pd_entry_exit.
+alone. ``eph_props_progress`` is triggered at the top level only in
+all_streams_end and stream_end_in_loss, the tests that end every stream, and
+no planted fault was run against it there. PDX left out of the hold timer,
+which enforces tXP, passed pd_entry_exit.
 
 Mutants
 -------
