@@ -44,7 +44,7 @@ Testbench
    * - DFI trace
      - with ``+dfi_trace=PATH``, every DFI command, PHY update edge, AR
        handshake and first R beat, and the records that the stream bounds
-       release to the merger. ``dv/tb/dfi_trace_summary.py`` prints the slow
+       release to the merger. ``dv/scripts/dfi_trace_summary.py`` prints the slow
        reads with their timeline and the capture backlog's drain after each
        update and refresh
 
