@@ -11,8 +11,9 @@ set_clock_uncertainty 30 [all_clocks]
 # inputs at the slow corner and outputs at the fast one some 150 ps short of hold.
 set reference_clock_pin [lindex [all_registers -clock_pins] 0]
 
-# ASAP7 register: clock to output 30 ps fast, 64 ps slow; hold 12 ps slow
-set register_clock_to_q_min 25
+# ASAP7 register: the earliest clock to output is 32 ps (DFFHQNx1, the kit's fastest, at the fast
+# corner and its smallest load), and hold is 12 ps at the slow corner
+set register_clock_to_q_min 32
 set register_hold 12
 
 # inputs
