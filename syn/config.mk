@@ -32,6 +32,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export TNS_END_PERCENT = 100
 
+# Hold is repaired to 10 ps above zero, not to zero, because extraction after detailed routing gives
+# port nets less delay than the global route estimate. The stream inputs of eph_ingress lost 6.6 ps
+# that way and missed hold at the fast corner after a repair that had met it.
+export HOLD_SLACK_MARGIN = 10
+
 # the queue and scheduler units have up to 9,300 ports, so pins take every track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
