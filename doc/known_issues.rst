@@ -54,15 +54,6 @@ Failing tests and missed targets
        inverted) survives the power unit testbench, which does not check
        which index a REFsb at the dwell boundary goes to. Rows 22, 26 and 33
        left the table (22 and 26 do not elaborate, 33's line is gone).
-   * - hold of the ingress laid out alone
-     - On this revision ``eph_ingress`` misses hold at the fast corner by
-       1.6 ps (``make pnr``), after 9,000 hold buffers at its stream inputs.
-       The revision before the arbitration merge met it with 2.7 ps. Every
-       other unit that the rework changed closes at both corners, the
-       scheduler with 64 ps of setup slack, and every routed netlist was
-       proved equal to its RTL. Merger, trace buffer, AXI port, power and
-       data path were not laid out again. No release is tagged while this
-       and the failing tests stand.
    * - loss marker count of review R6
      - With the 8-slot resume rule, a 200-record burst against a half-rate
        drain gives three markers, not the one the review expected. The test
