@@ -169,7 +169,7 @@ engine smtbmc bitwuzla
 """
 
 
-def prove_equivalent(copy_root, path, timeout, revision):
+def prove_equivalent(copy_root, path, timeout, revision, row_id):
     # the row's file against the committed one; the sat strategy passed a plainly different
     # clear branch on these asynchronous-reset registers, so the partitions go to sby
     folder = os.path.join(copy_root, "build", "eqy")
@@ -181,9 +181,17 @@ def prove_equivalent(copy_root, path, timeout, revision):
     top = os.path.splitext(os.path.basename(path))[0]
     others = [os.path.join(copy_root, line.strip()) for line in open(os.path.join(copy_root, "rtl", "eph_dmc.f"))
               if line.strip() and line.strip() != path and not line.startswith(("+", "-", "#", "//"))]
+    job = EQUIVALENCE.format(others=" ".join(others), gold=gold, gate=os.path.join(copy_root, path), top=top)
+
+    # a row's own sections (dv/mutants/eqy/ID.eqy) are added, and its strategy replaces the template's
+    settings = os.path.join(ROOT, "dv", "mutants", "eqy", f"{row_id}.eqy")
+    if os.path.exists(settings):
+        extra = open(settings).read()
+        if "[strategy" in extra:
+            job = job[:job.index("[strategy")]
+        job += "\n" + extra
     with open(os.path.join(folder, "row.eqy"), "w") as handle:
-        handle.write(EQUIVALENCE.format(others=" ".join(others), gold=gold, gate=os.path.join(copy_root, path),
-                                        top=top))
+        handle.write(job)
     log = open(os.path.join(copy_root, "mutant.log"), "w")
     try:
         result = subprocess.run(["eqy", "-f", "row.eqy", "-d", "run"], cwd=folder, stdout=log,
@@ -193,7 +201,7 @@ def prove_equivalent(copy_root, path, timeout, revision):
     return "passed" if result.returncode == 0 else "failed"
 
 
-def build_and_test(copy_root, test, jobs, cache, timeout, revision):
+def build_and_test(copy_root, test, jobs, cache, timeout, revision, row_id=None):
     kind, name = test.split(":")
 
     # a row builds only if the design elaborates as make lint takes it, which refuses some constant
@@ -204,7 +212,7 @@ def build_and_test(copy_root, test, jobs, cache, timeout, revision):
         open(os.path.join(copy_root, "mutant.log"), "w").write(elaborated.stdout + elaborated.stderr)
         return "build error"
     if kind == "eqy":
-        return prove_equivalent(copy_root, name, timeout, revision)
+        return prove_equivalent(copy_root, name, timeout, revision, row_id)
     make = ["make", "-s", "-C", copy_root, f"JOBS={jobs}"]
     # one C++ file per Verilator output file, so a cached object stands for exactly one of them, and
     # the unit testbenches at -O0 as well
@@ -247,7 +255,8 @@ def run_copy(name, row, test, build, jobs, timeout, revision):
     start = time.time()
     if not apply(row, copy_root, revision):
         return "line is gone", 0.0
-    outcome = build_and_test(copy_root, test, jobs, os.path.join(build, "objcache"), timeout, revision)
+    outcome = build_and_test(copy_root, test, jobs, os.path.join(build, "objcache"), timeout, revision,
+                             row["id"] if row else None)
     prune(copy_root)
     return outcome, time.time() - start
 
