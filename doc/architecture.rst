@@ -411,8 +411,8 @@ that hold a batch read.
   goes ahead, so a read that falls due later cannot hold it, and the
   request's ACT mask cannot hold the read for longer than the refresh. A
   read can therefore meet a refresh of its own index that was requested
-  before its batch formed, at most tRP + tRFCsb + tRCD after its write
-  recovery, and the latency budget counts it.
+  before its batch formed, at most 130 cycles after the index's last WR
+  (Budgets), and the latency budget counts it.
 * When the current round waits only for capture's own index, that REFsb is
   requested at a P1 with the write queue at or below ``wm_low``, whatever
   the batch holds, so that the refresh and the read phase stop capture
@@ -564,11 +564,28 @@ due, so about every 3.2 dwells the round waits only for capture's own index.
 The unit then takes that REFsb deliberately, before the limit, at the next
 P1 transition (input ``read_phase_start``), or while no read waits at
 ``wm_low`` (input ``write_low``). The REFsb stops capture writes for about
-127 cycles, which the loss budget covers. When the debt reaches ``refresh_limit`` rounds, the indices
+130 cycles, which the loss budget covers. When the debt reaches ``refresh_limit`` rounds, the indices
 still missing from the current round are requested urgent, and their banks
 are closed regardless of pending hits. With no traffic the unit pulls in
 whole rounds with REFab, down to minus the limit. The largest debt reached is
 ``REF_MAX_POSTPONE``.
+
+A REFsb first closes the open banks of its index, up to eight. Their PREs go
+one a cycle, each in the earliest slot that its bank's write recovery
+allows. The refresh candidate passes over a bank whose PRE is already
+between the candidate stage and the DFI, and does not wait until the bank
+table shows that bank closed. Capture's last WRs to the eight banks are at
+least one burst (2 cycles) apart, so the last PRE follows the last WR by the
+write-to-PRE spacing alone (``tCWL + 8 + tWR``), and closing eight banks
+costs no more than closing one. The mask of banks to pass over is built from
+registered state only: the candidate's own registered pick and the in-flight
+masks of select 1.
+
+As built, the candidate holds one bank until the bank table shows it
+closed, so the PREs of one REFsb are 5 cycles apart. After eight WRs spaced
+2 cycles apart, the last PRE then comes 7 x 3 = 21 cycles after the write
+recovery of the index's last WR, and the REFsb of capture's index stops capture writes for
+about 153 cycles instead of 130 (refresh_meets_due_read in ``make test``).
 
 Power-down and self-refresh
 ---------------------------
@@ -808,20 +825,21 @@ while the write queue is full, so a backlog B above 64 bursts costs
        because capture's banks stay open
      - 24 + 35 = 59
      - none
-   * - REFsb of capture's index at a P1 at ``wm_low`` (16) at most: 127
-       cycles (write to PRE 118 clocks, tRP 39, tRFCsb 312, tRCD 39), 42
-       bursts, with the read phase running through it
-     - 16 + 42 = 58
+   * - REFsb of capture's index at a P1 at ``wm_low`` (16) at most: 130
+       cycles from the last WR (write to PRE 118 clocks, tRRD_L 12 after an
+       ACT of the batch, tRP 39, tRFCsb 312, tRCD 39), 44 bursts, with the
+       read phase running through it
+     - 16 + 44 = 60
      - none
    * - PHY update, drained to ``wm_low`` (16) in time: quiesce 32, update
        128 and restart 14 cycles, 58 bursts
      - 16 + 58 = 74
      - 30 cycles
    * - PHY update requested as that REFsb starts: the read phase runs
-       through the REFsb (backlog 58 at its end), the drain has the
-       remaining 129 cycles to r + ``phyupd_limit``/2 (21 bursts), then 58
-     - 58 - 21 + 58 = 95
-     - 93 cycles
+       through the REFsb (backlog 60 at its end), the drain has the
+       remaining 126 cycles to r + ``phyupd_limit``/2 (21 bursts), then 58
+     - 60 - 21 + 58 = 97
+     - 99 cycles
    * - PHY update requested as a full read queue's phase starts: the phase
        ends at 59 after 106 cycles, the drain has 150 cycles (25 bursts),
        then 58
@@ -834,7 +852,7 @@ while the write queue is full, so a backlog B above 64 bursts costs
 
 The REFsb of capture's index is never requested while an update is being
 prepared, so the worst case is an update requested as that REFsb starts,
-93 of the 156 cycles. A read phase ends at ``wm_high`` (the queue depth)
+99 of the 156 cycles. A read phase ends at ``wm_high`` (the queue depth)
 once a write is a ready hit, and at once on FIFO pressure. A refresh of
 capture's index that is urgent at the limit is not budgeted, because P1
 comes about every 350 cycles and takes it long before.
@@ -844,7 +862,7 @@ Between stalls, the spare bus drains the backlog. A period of about
 read phase of about 74 cycles without drain (Prep counted as none) and
 about 320 cycles of write phase, which drain about 53 bursts. That is about
 0.13 burst a cycle over the write phases, so the 58 bursts of an update and
-the 42 of a REFsb of capture's index are gone within two periods, long
+the 44 of a REFsb of capture's index are gone within two periods, long
 before the next update 5,000 cycles later.
 
 Host read latency
@@ -871,10 +889,12 @@ to its RD, plus the return of its data. ``age_cap`` is not part of the bound.
        and 6 x (59 + 58 - 24) cycles of writes
      - \
      - 732
-   * - Prep, or a refresh of the read's own index requested before P1
-       (write recovery 30, tRP, tRFCsb and tRCD 97)
+   * - Prep, or a refresh of the read's own index requested at or before
+       P1: the request 2 cycles after P1 (P1 and the request are
+       registered, and a WR in select 3 still issues), then the 130 cycles
+       of the loss budget from the last WR to the index
      - 64
-     - 127
+     - 132
    * - chain links ahead of the read in its bank, and RDs ahead of it
      - 0
      - 24
@@ -887,11 +907,11 @@ to its RD, plus the return of its data. ``age_cap`` is not part of the bound.
      - 25
    * - total
      - 365
-     - 928
+     - 933
 
 The worst case is a read accepted just after the end of a full read queue's
 phase, with a PHY update requested at that moment. It is within the
-1,024-cycle limit by 96 cycles, and its RD issues before it reaches
+1,024-cycle limit by 91 cycles, and its RD issues before it reaches
 ``age_cap``. Reads that arrive later wait less. A
 read is the oldest in its bank, or one chain link behind an older read,
 except in a batch of a full read queue, where a longer chain adds 24 cycles
@@ -942,7 +962,7 @@ Policy reset values
        the loss budget
    * - ``age_cap``
      - 1,000
-     - above the worst RD issue time of the latency budget (903), so only
+     - above the worst RD issue time of the latency budget (908), so only
        starved requests reach it
    * - ``capture_age_cap``
      - 192
