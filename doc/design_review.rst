@@ -407,3 +407,70 @@ before, and each finding below was fixed in the plan before RTL.
      - Table recomputed for 16-read phases and row chains. Prep counts as
        no drain in the budgets.
      - zero_loss
+
+Review of the refresh closing
+-----------------------------
+
+The plan to close a REFsb's banks one PRE a cycle, and the budget terms
+built on it, was reviewed as before. Each finding below was fixed in the
+plan before RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The term counted tRRD_L after one ACT of the batch. With ACTs to
+       other indices on the DFI at clocks 16, 24 and 32 after the last PRE,
+       the REFsb was dropped in select 2, its retry bubbled, and every cycle
+       in which the refresh pick was dropped let another pending ACT
+       through, each costing 16 clocks more. The delay was bounded only by
+       the ACT requests pending.
+     - high
+     - Once the candidate register holds the REFsb, select 2 picks no ACT
+       until the REFsb is placed. At most three ACTs are then past select
+       2, the last within 11 clocks of the PRE, so tRRD_L and tFAW end
+       before tRP and cost nothing.
+     - refresh_meets_due_read, ``eph_sched_refsb_act_hold``
+   * - C2
+     - The pass-over mask covered select 1, select 3 and the DFI but not
+       the refresh pick in select 2, so the candidate picked that bank
+       again. Eight ready banks gave PREs two every four cycles, and the
+       budget case ended a cycle late.
+     - low
+     - The candidate passes over its own picks of the last three cycles:
+       the candidate register and registered copies at select 2 and
+       select 3. The bank table covers the DFI.
+     - refresh_meets_due_read, ``eph_sched_ref_pre_once``
+   * - C3
+     - A PRE legal only from slot 2 or 3 of a cycle loses that slot to a
+       column command of another index, which the placement puts first,
+       and reaches the DFI up to 17 clocks late. The REFsb can lose its
+       first slot the same way.
+     - medium
+     - Counted: a retry comes 4 cycles later in a cycle whose four slots
+       are legal, so each bubble costs at most 17 clocks. The term counts
+       one for the last PRE and one for the REFsb.
+     - refresh_meets_due_read
+   * - C4
+     - The read term relied on capture's WRs to the index stopping 2 cycles
+       after P1, which holds only because capture's own-index REFsb is
+       requested urgent, masking column candidates. The plan called a
+       request urgent only at the limit. Under its stated rules the term
+       would be about 198 cycles.
+     - medium
+     - The refresh rules state that the REFsb of capture's index taken
+       before the limit is requested urgent.
+     - refresh_meets_due_read
+   * - C5
+     - The stall of the REFsb of capture's index before the change was
+       given as about 153 cycles, while the plan's own terms give 130 + 7 x
+       3 = 151.
+     - low
+     - Corrected.
+     - \-
