@@ -411,7 +411,7 @@ that hold a batch read.
   goes ahead, so a read that falls due later cannot hold it, and the
   request's ACT mask cannot hold the read for longer than the refresh. A
   read can therefore meet a refresh of its own index that was requested
-  before its batch formed, at most 130 cycles after the index's last WR
+  before its batch formed, at most 136 cycles after the index's last WR
   (Budgets), and the latency budget counts it.
 * When the current round waits only for capture's own index, that REFsb is
   requested at a P1 with the write queue at or below ``wm_low``, whatever
@@ -563,29 +563,72 @@ of at least 2. Even so at most one round closes per dwell, while 1.31 fall
 due, so about every 3.2 dwells the round waits only for capture's own index.
 The unit then takes that REFsb deliberately, before the limit, at the next
 P1 transition (input ``read_phase_start``), or while no read waits at
-``wm_low`` (input ``write_low``). The REFsb stops capture writes for about
-130 cycles, which the loss budget covers. When the debt reaches ``refresh_limit`` rounds, the indices
-still missing from the current round are requested urgent, and their banks
-are closed regardless of pending hits. With no traffic the unit pulls in
+``wm_low`` (input ``write_low``). This REFsb is requested urgent, as at
+the limit, so its banks are closed regardless of pending hits and no column
+command to the index is picked once the request is seen. P1 and the request
+are registered, so capture's last WR to the index reaches the DFI at most 2
+cycles after P1. The REFsb then stops capture writes for at most 136 cycles
+(Budgets), which the loss budget covers. When the debt reaches
+``refresh_limit`` rounds, the indices still missing from the current round
+are requested urgent in the same way. With no traffic the unit pulls in
 whole rounds with REFab, down to minus the limit. The largest debt reached is
 ``REF_MAX_POSTPONE``.
 
-A REFsb first closes the open banks of its index, up to eight. Their PREs go
-one a cycle, each in the earliest slot that its bank's write recovery
-allows. The refresh candidate passes over a bank whose PRE is already
-between the candidate stage and the DFI, and does not wait until the bank
-table shows that bank closed. Capture's last WRs to the eight banks are at
-least one burst (2 cycles) apart, so the last PRE follows the last WR by the
-write-to-PRE spacing alone (``tCWL + 8 + tWR``), and closing eight banks
-costs no more than closing one. The mask of banks to pass over is built from
-registered state only: the candidate's own registered pick and the in-flight
-masks of select 1.
+A REFsb first closes the open banks of its index, up to eight, with one PRE
+a cycle. The refresh candidate does not wait until the bank table shows a
+bank closed. It passes over the banks of its own PRE picks of the last three
+cycles, which are still between the candidate and the DFI, and from the
+fourth cycle the bank table shows the PRE. The mask is registered state
+only.
 
-As built, the candidate holds one bank until the bank table shows it
-closed, so the PREs of one REFsb are 5 cycles apart. After eight WRs spaced
-2 cycles apart, the last PRE then comes 7 x 3 = 21 cycles after the write
-recovery of the index's last WR, and the REFsb of capture's index stops capture writes for
-about 153 cycles instead of 130 (refresh_meets_due_read in ``make test``).
+.. list-table:: Refresh PRE picks in flight
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Holds the candidate's PRE pick of
+   * - ``ref_pick``
+     - the previous cycle, in select 1
+   * - ``ref_pre_select2``
+     - two cycles back, in select 2
+   * - ``ref_pre_select3``
+     - three cycles back, in select 3
+
+A pick that select 1 or select 2 drops, or that is not placed, is picked
+again 4 cycles after it was made. Capture's last WRs to the eight banks are
+at least one burst (2 cycles) apart, so each PRE is picked in the first
+cycle its write recovery allows, or one cycle later behind another bank's
+retry, and the last PRE follows the last WR by the write-to-PRE spacing
+(``tCWL + 8 + tWR``, 118 clocks) plus at most one placement bubble.
+
+The placement puts the column command first, so a PRE whose first legal
+slot is slot 2 or 3 finds no free slot when a column command of another
+index takes that slot. Its retry comes in a cycle whose four slots are all
+legal, of which a column command and the previous cycle's second clock
+hold at most three, so it is placed at most 17 clocks after its first legal
+slot. The REFsb can lose its first slot in the same way, and its retry
+follows 4 cycles later with the same bound.
+
+Once the candidate register holds the REFsb, which is when the bank table
+shows the index closed, select 2 picks no ACT to any bank until 2 cycles
+after the REFsb is placed. The bank table shows a PRE in the cycle after its
+placement, so the hold starts 2 cycles after the last PRE is placed. At most
+two ACTs are then still past select 2, placed in the two cycles after the
+PRE, the last no later than 11 clocks after it. tRRD_L (12) after that ACT
+ends 23 clocks after the PRE, and tFAW (32) after the fourth-last ACT ends
+earlier, both before tRP (39), so ACTs of the batch never delay the REFsb.
+The REFsb is legal tRP after its last PRE or tREFSBRD (72) after the
+previous REFsb, whichever is later, so the hold lasts at most
+(72 + 17) / 4 + 2 = 25 cycles. A read of another index can lose that much
+to a REFsb, and with Prep's 64 cycles it stays below the term of a read that
+meets the REFsb of its own index.
+
+Before this change the candidate held one bank until the bank table showed
+it closed, so the PREs of one REFsb were 5 cycles apart. After eight WRs
+spaced 2 cycles apart the last PRE came 7 x 3 = 21 cycles after the write
+recovery of the index's last WR, and with the 130 cycles of the plan
+without bubbles the REFsb of capture's index stopped capture writes for
+about 151 cycles (refresh_meets_due_read in ``make test``).
 
 Power-down and self-refresh
 ---------------------------
@@ -825,21 +868,21 @@ while the write queue is full, so a backlog B above 64 bursts costs
        because capture's banks stay open
      - 24 + 35 = 59
      - none
-   * - REFsb of capture's index at a P1 at ``wm_low`` (16) at most: 130
-       cycles from the last WR (write to PRE 118 clocks, tRRD_L 12 after an
-       ACT of the batch, tRP 39, tRFCsb 312, tRCD 39), 44 bursts, with the
-       read phase running through it
-     - 16 + 44 = 60
+   * - REFsb of capture's index at a P1 at ``wm_low`` (16) at most: 136
+       cycles from the last WR (write to PRE 118 clocks, a PRE bubble 17,
+       tRP 39, a REFsb bubble 17, tRFCsb 312, tRCD 39, 542 clocks), 46
+       bursts, with the read phase running through it
+     - 16 + 46 = 62
      - none
    * - PHY update, drained to ``wm_low`` (16) in time: quiesce 32, update
        128 and restart 14 cycles, 58 bursts
      - 16 + 58 = 74
      - 30 cycles
    * - PHY update requested as that REFsb starts: the read phase runs
-       through the REFsb (backlog 60 at its end), the drain has the
-       remaining 126 cycles to r + ``phyupd_limit``/2 (21 bursts), then 58
-     - 60 - 21 + 58 = 97
-     - 99 cycles
+       through the REFsb (backlog 62 at its end), the drain has the
+       remaining 120 cycles to r + ``phyupd_limit``/2 (20 bursts), then 58
+     - 62 - 20 + 58 = 100
+     - 108 cycles
    * - PHY update requested as a full read queue's phase starts: the phase
        ends at 59 after 106 cycles, the drain has 150 cycles (25 bursts),
        then 58
@@ -852,7 +895,7 @@ while the write queue is full, so a backlog B above 64 bursts costs
 
 The REFsb of capture's index is never requested while an update is being
 prepared, so the worst case is an update requested as that REFsb starts,
-99 of the 156 cycles. A read phase ends at ``wm_high`` (the queue depth)
+108 of the 156 cycles. A read phase ends at ``wm_high`` (the queue depth)
 once a write is a ready hit, and at once on FIFO pressure. A refresh of
 capture's index that is urgent at the limit is not budgeted, because P1
 comes about every 350 cycles and takes it long before.
@@ -862,7 +905,7 @@ Between stalls, the spare bus drains the backlog. A period of about
 read phase of about 74 cycles without drain (Prep counted as none) and
 about 320 cycles of write phase, which drain about 53 bursts. That is about
 0.13 burst a cycle over the write phases, so the 58 bursts of an update and
-the 44 of a REFsb of capture's index are gone within two periods, long
+the 46 of a REFsb of capture's index are gone within two periods, long
 before the next update 5,000 cycles later.
 
 Host read latency
@@ -890,11 +933,10 @@ to its RD, plus the return of its data. ``age_cap`` is not part of the bound.
      - \
      - 732
    * - Prep, or a refresh of the read's own index requested at or before
-       P1: the request 2 cycles after P1 (P1 and the request are
-       registered, and a WR in select 3 still issues), then the 130 cycles
-       of the loss budget from the last WR to the index
+       P1: capture's last WR to the index up to 2 cycles after P1
+       (Refresh), then the 136 cycles of the loss budget from that WR
      - 64
-     - 132
+     - 138
    * - chain links ahead of the read in its bank, and RDs ahead of it
      - 0
      - 24
@@ -907,11 +949,11 @@ to its RD, plus the return of its data. ``age_cap`` is not part of the bound.
      - 25
    * - total
      - 365
-     - 933
+     - 939
 
 The worst case is a read accepted just after the end of a full read queue's
 phase, with a PHY update requested at that moment. It is within the
-1,024-cycle limit by 91 cycles, and its RD issues before it reaches
+1,024-cycle limit by 85 cycles, and its RD issues before it reaches
 ``age_cap``. Reads that arrive later wait less. A
 read is the oldest in its bank, or one chain link behind an older read,
 except in a batch of a full read queue, where a longer chain adds 24 cycles
@@ -962,7 +1004,7 @@ Policy reset values
        the loss budget
    * - ``age_cap``
      - 1,000
-     - above the worst RD issue time of the latency budget (908), so only
+     - above the worst RD issue time of the latency budget (914), so only
        starved requests reach it
    * - ``capture_age_cap``
      - 192

@@ -21,7 +21,7 @@ Failing tests and missed targets
        cycles against the 1,024-cycle limit (``make test-long``), each for a
        few reads accepted while the write queue was held above ``wm_read``
        after a PHY update. The budget of
-       the architecture document puts the worst case at 928 cycles, so its
+       the architecture document puts the worst case at 939 cycles, so its
        drain rate of 1/6 burst a cycle after an update is higher than the
        block achieves. With ``wm_read`` at 32, an earlier value of this
        revision, the same seeds measured 835, 1,010 and 995 cycles, but a
@@ -39,8 +39,9 @@ Failing tests and missed targets
        refresh then closed the index's eight banks with one PRE every 5
        cycles, so the REFsb issued 59 cycles after that WR instead of the
        39 of write recovery and tRP. The architecture now states PREs one a
-       cycle for a REFsb and a term of 132 cycles (Refresh, Budgets). The
-       RTL and the test's bound do not follow it yet.
+       cycle for a REFsb, an ACT hold before it and a term of 138 cycles
+       (Refresh, Budgets). The RTL and the test's bound do not follow it
+       yet.
    * - refresh_limit_midburst
      - The scheduler's assertion ``eph_sched_owner_oldest`` fires 112 times:
        a read with age 1,011 holds the urgent owner while urgent writes
