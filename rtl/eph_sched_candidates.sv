@@ -332,6 +332,29 @@ module eph_sched_candidates
   // refresh closes its banks regardless of hits. The request seen in the cycle of its echo is
   // already served.
   eph_row_pick_t ref_cand;
+  logic [NumBanks-1:0] ref_pre_select1;
+  logic [NumBanks-1:0] ref_pre_select2;
+  logic [NumBanks-1:0] ref_pre_select3;
+  logic [NumBanks-1:0] ref_pre_flight;
+
+  // The candidate's own PRE picks until the bank table shows them: one PRE goes each cycle,
+  // and a pick that is dropped or not placed is picked again once it leaves select 3.
+  always_comb begin
+    ref_pre_select1 = '0;
+    if (ref_pick.valid && ref_pick.cmd == CmdPre) ref_pre_select1[ref_pick.bank] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_pre_select2 <= '0;
+      ref_pre_select3 <= '0;
+    end else begin
+      ref_pre_select2 <= ref_pre_select1;
+      ref_pre_select3 <= ref_pre_select2;
+    end
+  end
+
+  assign ref_pre_flight = ref_pre_select1 | ref_pre_select2 | ref_pre_select3;
 
   always_comb begin
     logic [BankGroups-1:0] index_open;
@@ -358,7 +381,8 @@ module eph_sched_candidates
         ref_cand.cmd = CmdPre;
         for (int group = BankGroups - 1; group >= 0; group--) begin
           bank = {index, BankGroupBits'(group)};
-          if (index_open[group] && pre_look[bank] && (ref_req.urgent || !holding[bank])) begin
+          if (index_open[group] && !ref_pre_flight[bank] && pre_look[bank] &&
+              (ref_req.urgent || !holding[bank])) begin
             ref_cand.valid = 1'b1;
             ref_cand.bank  = bank;
           end

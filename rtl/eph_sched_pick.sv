@@ -135,6 +135,11 @@ module eph_sched_pick
       .row_next(rq_row_next)
   );
 
+  // the refresh candidate shows a REFsb from the cycle after its index closes until it is placed
+  logic refsb_wait;
+
+  assign refsb_wait = ref_pick.cmd == CmdRefsb;
+
   // the refresh and power candidates wait while a command to one of their banks, another
   // refresh or, for power, any command is in flight
   eph_row_pick_t s2_ref;
@@ -202,6 +207,12 @@ module eph_sched_pick
 
     wq_row_ok = wq_row_next;
     rq_row_ok = rq_row_next;
+
+    // Once a REFsb's banks are closed no ACT goes until it is placed, because an ACT picked while
+    // the REFsb waits for tRP can push it back by tRRD_L again and again.
+    if (refsb_wait && wq_row_next.cmd == CmdAct) wq_row_ok.valid = 1'b0;
+    if (refsb_wait && rq_row_next.cmd == CmdAct) rq_row_ok.valid = 1'b0;
+
     ref_ok = s2_ref;
     pwr_ok = s2_pwr;
     if (row_drop(wq_row_next, s3_col_live, s3_row_live, act_spacing_long)) wq_row_ok.valid = 1'b0;
@@ -270,5 +281,21 @@ module eph_sched_pick
   end
 
   assign group_long = s3_col_live.write ? wr_group_long : rd_group_long;
+
+`ifndef SYNTHESIS
+  // no ACT is chosen while a REFsb waits
+  eph_sched_refsb_act_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refsb_wait |-> !(row_choice.valid && row_choice.cmd == CmdAct));
+
+  // a refresh PRE is not picked again while it is on its way to the DFI
+  eph_sched_ref_pre_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_ref.valid && s2_ref.cmd == CmdPre |->
+      !(s3_row.valid && s3_row.src == SrcRefresh && s3_row.cmd == CmdPre &&
+        s3_row.bank == s2_ref.bank) &&
+      !(dfi_row.valid && dfi_row.src == SrcRefresh && dfi_row.cmd == CmdPre &&
+        dfi_row.bank == s2_ref.bank));
+`endif
 
 endmodule
