@@ -173,7 +173,7 @@ fixed seed. The tests in
    * - refresh_meets_due_read
      - single reads under capture, to capture's bank index and to the
        others, meeting the REFsb of their index: each has its first data
-       within ``batch_time`` + 127 + 45 cycles, and at least three meet a
+       within ``batch_time`` + 138 + 45 cycles, and at least three meet a
        REFsb
      - REFsb requested before P1
    * - read_chain_batch

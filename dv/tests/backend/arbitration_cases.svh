@@ -1,5 +1,5 @@
   // budget terms of the read latency, in cycles
-  localparam int PrepWorst = 127;
+  localparam int PrepWorst = 138;
   localparam int TurnaroundCycles = 20;
   localparam int ReturnCycles = 25;
   localparam int UrgentBound = 8;
