@@ -623,13 +623,6 @@ previous REFsb, whichever is later, so the hold lasts at most
 to a REFsb, and with Prep's 64 cycles it stays below the term of a read that
 meets the REFsb of its own index.
 
-Before this change the candidate held one bank until the bank table showed
-it closed, so the PREs of one REFsb were 5 cycles apart. After eight WRs
-spaced 2 cycles apart the last PRE came 7 x 3 = 21 cycles after the write
-recovery of the index's last WR, and with the 130 cycles of the plan
-without bubbles the REFsb of capture's index stopped capture writes for
-about 151 cycles (refresh_meets_due_read in ``make test``).
-
 Power-down and self-refresh
 ---------------------------
 

@@ -30,18 +30,6 @@ Failing tests and missed targets
        queue's batch must end below the queue depth), not these results.
        Several attempts were made at this target in this revision, and the
        figures given are the best of the revision as built.
-   * - refresh_meets_due_read
-     - A read to capture's own bank index under the zero-loss streams has
-       its first data 430 cycles after its AR, against the test's bound of
-       428 (``batch_time`` + 127 + 45). Its batch met the REFsb of that
-       index requested at its P1. Capture's last WR to the index reached
-       the DFI 2 cycles after P1, because the request is registered, and the
-       refresh then closed the index's eight banks with one PRE every 5
-       cycles, so the REFsb issued 59 cycles after that WR instead of the
-       39 of write recovery and tRP. The architecture now states PREs one a
-       cycle for a REFsb, an ACT hold before it and a term of 138 cycles
-       (Refresh, Budgets). The RTL and the test's bound do not follow it
-       yet.
    * - refresh_limit_midburst
      - The scheduler's assertion ``eph_sched_owner_oldest`` fires 112 times:
        a read with age 1,011 holds the urgent owner while urgent writes
