@@ -21,7 +21,7 @@ Failing tests and missed targets
        cycles against the 1,024-cycle limit (``make test-long``), each for a
        few reads accepted while the write queue was held above ``wm_read``
        after a PHY update. The budget of
-       the architecture document puts the worst case at 928 cycles, so its
+       the architecture document puts the worst case at 939 cycles, so its
        drain rate of 1/6 burst a cycle after an update is higher than the
        block achieves. With ``wm_read`` at 32, an earlier value of this
        revision, the same seeds measured 835, 1,010 and 995 cycles, but a
@@ -30,21 +30,13 @@ Failing tests and missed targets
        queue's batch must end below the queue depth), not these results.
        Several attempts were made at this target in this revision, and the
        figures given are the best of the revision as built.
-   * - refresh_meets_due_read
-     - A read to capture's own bank index under the zero-loss streams has
-       its first data 430 cycles after its AR, against the test's bound of
-       428 (``batch_time`` + 127 + 45). The read's batch met a REFsb of
-       that index requested before the batch formed, as the budget allows,
-       but the REFsb waited for write recovery after capture's last WR in
-       Read, which the budget's 127-cycle term does not cover fully.
-   * - mutant row 49
-     - Row 49 (the self-refresh request flag set on the fall-back to
-       Active) is equivalent, because Active clears the flag in the next
-       cycle and no output reads it there. eqy proves it with ``state`` and
-       ``sre_requested`` left unmatched and abc pdr as the engine, but the
-       proof that ``mutants.py`` writes matches every register and uses
-       k-induction, under which the row survives. Rows 36 and 51 are killed
-       by the scheduler and power unit testbenches. Rows 22, 26 and 33 left
+   * - mutant row 31
+     - Row 31 (a reset of the scheduler's pick stage inverted) survived the
+       scheduler unit testbench in a development run of ``make mutants``.
+       It has not been analysed, and no test or proof kills it yet. Rows 36
+       and 51 are killed by the scheduler and power unit testbenches, and
+       row 49 is proved equivalent with the settings in
+       ``dv/mutants/eqy/49.eqy`` (``make mutants``). Rows 22, 26 and 33 left
        the table (22 and 26 do not elaborate, 33's line is gone).
    * - loss marker count of review R6
      - With the 8-slot resume rule, a 200-record burst against a half-rate
