@@ -280,10 +280,10 @@ read phase starts with hits.
 
 A ready hit is a pending request, not blocked, whose bank is open on its row,
 that its bank's owner allows, and whose bank index has no urgent refresh.
-``switch_ok`` is true once the current state has issued a column command of
-its mode since the last switch, and also while the current queue has no
-pending request. A blocked read (partial forwarding) counts neither as
-waiting nor as due.
+``switch_ok`` is true once the column mode has issued a column command since
+it last switched, once ``PrepLimit`` cycles have passed since that
+switch, and while the current queue has no pending request. A blocked read
+(partial forwarding) counts neither as waiting nor as due.
 
 The machine uses four conditions, computed from registered summaries:
 
@@ -354,14 +354,40 @@ because the tag window, rather than the queue, holds the trace buffer back.
        taken until that batch is done.
 
 Every transition out of Write, Prep or Read except P1 and P3 also needs
-``switch_ok``, so the mode never switches twice without a column command in
-between, except away from an empty queue. P1 and P3 do not switch the
-column mode. While the urgent owner belongs to the current mode and is a
-ready hit, no transition fires except U, which cannot then hold. A read
+``switch_ok``. P1 and P3 do not switch the column mode. The machine is held
+while ``hold`` is asserted and while the urgent owner belongs to the current
+mode and is a ready hit. No transition fires while it is held. A read
 leaves the batch when its RD issues. The batch is a bit per read entry, set
 at batch formation and cleared at RD issue or when the batch is dropped.
 When several transitions hold, the first row of the table names the one
 taken and counted.
+
+The time limit in ``switch_ok`` is needed because a phase may be unable to
+issue at all. In Prep the batch can own the banks of every pending write,
+and in Read an urgent write can own the bank of every pending read, open on
+another row. ``PrepLimit`` is also the slowest first column command of a
+phase that opens its rows, so the limit does not cut a phase short in normal
+operation.
+
+The machine keeps the following bounds, with every count in cycles and
+without any assumption on when the rest of the scheduler issues:
+
+* Switch rule: the column mode never switches twice within ``PrepLimit``
+  cycles without a column command in between, except away from an empty
+  queue.
+* Read phase: a due read phase with capture safe leaves Write in the next
+  cycle unless the machine is held.
+* Prep: Prep ends by P2 or P3 in the first cycle after ``PrepLimit``
+  cycles in Prep in which the machine is not held.
+* Capture: Read with ``capture_critical`` and a write ready hit returns to
+  Write in the first cycle in which the machine is not held and
+  ``switch_ok`` is true, so within ``PrepLimit`` + 1 cycles of P2, W3, W4
+  or U, unless a batch formed by U holds R3 off.
+* Urgent: an urgent write that is a ready hit in Read takes the machine to
+  Write within ``PrepLimit`` + 1 cycles. An urgent read that is a ready hit
+  in Write or Prep takes it to Read within ``PrepLimit`` + 1 cycles unless
+  P1 or P3 fires in that time. The urgent owner then issues first in the new
+  mode, because it owns its bank and is a ready hit.
 
 Prep keeps issuing writes to every bank that the batch does not own, so the
 time spent opening the batch's rows costs the bus little. ``PrepLimit``
@@ -387,17 +413,10 @@ that load a read at ``age_cap`` is served with a whole batch, and R3 is held
 off for that batch so that one read a phase cannot become the steady state.
 
 The proof in ``formal/sched_mode`` covers the mode machine alone at 4 reads
-and 4 writes, unbounded, with the rest of the scheduler abstracted by two
-assumptions: a phase issues its first column command within 4 cycles of a
-switch, and the rows of the banks the batch owns are open 4 cycles after
-P1. It proves that
-the column mode never switches twice without a column command in between
-except away from an empty queue, that a due read phase with capture safe
-leaves Write in the next cycle, that a read phase starts only with capture
-safe, that Prep lasts at most ``PrepLimit`` + 6 cycles, that Read with
-capture critical and a write ready hit returns to Write within 7 cycles
-unless a batch formed by U holds it, and that an update's drain is never
-reported in Prep.
+and 4 writes, unbounded, with the ready-stage summaries and column commands
+as free inputs, kept consistent with each other. It proves the bounds
+above, that a read phase starts only with capture safe, and that an
+update's drain is never reported in Prep.
 
 Refresh and update coordination
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
