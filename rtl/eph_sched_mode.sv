@@ -51,6 +51,7 @@ module eph_sched_mode
 
   logic [IdleWidth-1:0] idle_cycles;
   logic [PrepWidth-1:0] prep_cycles;
+  logic [PrepWidth-1:0] switch_cycles;
   logic switch_seen;
   logic mode_column;
   logic column_switch;
@@ -72,9 +73,11 @@ module eph_sched_mode
   assign mode_write = mode != ModeRead;
   assign mode_column = col_issue_valid && (col_issue_write == mode_write);
 
-  // a phase may switch once it has issued a column command, or away from an empty queue
+  // A phase may switch once it has issued a column command, PrepLimit cycles after the last
+  // switch, or away from an empty queue. The time limit frees a phase whose every request is
+  // held by another bank owner.
   assign current_empty = mode_write ? !write_any : !read_any;
-  assign switch_ok = switch_seen || current_empty;
+  assign switch_ok = switch_seen || switch_cycles == PrepWidth'(PrepLimit) || current_empty;
 
   // capture protection
   assign capture_safe = (write_count <= WqCountWidth'(policy.wm_read)) && !capture_pressure;
@@ -149,6 +152,7 @@ module eph_sched_mode
       mode_exit <= ExitNone;
       idle_cycles <= '0;
       prep_cycles <= '0;
+      switch_cycles <= PrepWidth'(PrepLimit);
       urgent_batch <= 1'b0;
       read_phase_start <= 1'b0;
     end else begin
@@ -166,6 +170,9 @@ module eph_sched_mode
         // a held bus is not a starved phase, or W4 would follow every update
         idle_cycles <= idle_cycles + 1'b1;
       end
+
+      if (column_switch) switch_cycles <= '0;
+      else if (switch_cycles != PrepWidth'(PrepLimit)) switch_cycles <= switch_cycles + 1'b1;
 
       if (exit_next == ExitP1) prep_cycles <= '0;
       else if (mode == ModePrep && prep_cycles != PrepWidth'(PrepLimit))
@@ -220,7 +227,7 @@ module eph_sched_mode
     end
   end
 
-  // no two column-mode switches without a column command of the phase between them
+  // no two column-mode switches within PrepLimit cycles without a column command between them
   eph_mode_switch_after_column :
   assert property (@(posedge clk) disable iff (!rst_n) column_switch |-> switch_ok);
 
@@ -233,17 +240,22 @@ module eph_sched_mode
   assert property (@(posedge clk) disable iff (!rst_n)
       mode == ModeWrite && !hold && !urgent_held && phase_due && capture_safe |=> mode == ModePrep);
 
-  // Prep bound: a batch is in Read PrepLimit + 1 cycles after P1
+  // Prep bound: Prep ends in the first free cycle after PrepLimit cycles in Prep
   eph_mode_prep_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mode == ModePrep && prep_cycles >= PrepWidth'(PrepLimit) && batch_any && switch_ok &&
-      !hold && !urgent_held |=> mode == ModeRead);
+      mode == ModePrep && prep_cycles >= PrepWidth'(PrepLimit) && !hold && !urgent_held |=>
+      mode != ModePrep);
 
   // capture bound: critical capture ends a read phase once a write is a ready hit
   eph_mode_capture_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       mode == ModeRead && capture_critical && write_hit && switch_ok && !urgent_batch && !hold &&
       !urgent_held |=> mode == ModeWrite);
+
+  // urgent bound: an urgent ready hit of the other mode ends a phase free to switch
+  eph_mode_urgent_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      urgent_other && switch_ok && !hold |-> exit_next != ExitNone);
 
   // one read phase for each update
   eph_mode_update_one_phase :
