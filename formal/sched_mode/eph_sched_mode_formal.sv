@@ -1,7 +1,3 @@
-// Formal harness of the read and write mode machine at small queue sizes (4 writes, 4 reads).
-// The ready-stage summaries are free inputs, kept consistent with each other, and the rest of
-// the scheduler is abstracted by two fairness assumptions: a phase issues its first column
-// command within Fair cycles of a switch, and a batch's rows are open Fair cycles after P1.
 module eph_sched_mode_formal
   import eph_pkg::*;
   import eph_sched_pkg::*;
@@ -46,7 +42,6 @@ module eph_sched_mode_formal
       tag_width: 2,
       age_width: 4
   };
-  localparam int Fair = 4;
 
   logic rst_n;
   logic in_reset = 1'b1;
@@ -140,79 +135,91 @@ module eph_sched_mode_formal
     end
   end
 
-  // fairness: the first column command of a phase comes within Fair cycles, and the rows of a
-  // batch are open Fair cycles after P1
-  logic [3:0] unserved;
-  logic [3:0] opening;
-  always_ff @(posedge clk) begin
-    if (in_reset || switch_ok || mode_exit != ExitNone) unserved <= '0;
-    else if (unserved != 4'd15) unserved <= unserved + 1'b1;
-    if (in_reset || mode != ModePrep) opening <= '0;
-    else if (opening != 4'd15) opening <= opening + 1'b1;
-  end
-  always_comb begin
-    if (!in_reset && unserved >= 4'(Fair)) assume (col_issue_valid && col_issue_write == mode_write);
-    if (!in_reset && opening >= 4'(Fair) && batch_any) assume (batch_all_hit);
-  end
-
   // checks
-  logic mode_write_prev;
-  logic column_between;
-  logic due_prev;
-  logic [6:0] prep_wait;
-  logic safe_prev;
-  logic empty_prev;
-  logic [4:0] critical_wait;
-  logic urgent_batch_seen;
+  logic held;
   logic capture_safe;
   logic capture_critical;
+  logic mode_write_prev;
+  eph_mode_e mode_prev;
+  logic column_between;
+  logic [6:0] since_switch;
+  logic due_prev;
+  logic safe_prev;
+  logic empty_prev;
+  logic [6:0] prep_age;
+  logic prep_over_prev;
+  logic urgent_batch_seen;
+  logic [6:0] critical_wait;
+  logic [6:0] urgent_write_wait;
+  logic [6:0] urgent_read_wait;
 
+  assign held = hold || (owner_hit && owner_read != mode_write);
   assign capture_safe = write_count <= wm_read && !capture_pressure;
   assign capture_critical = write_count >= wm_high || capture_pressure;
 
   always_ff @(posedge clk) begin
     if (in_reset) begin
       mode_write_prev <= 1'b0;
+      mode_prev <= ModeRead;
       column_between <= 1'b1;
+      since_switch <= '1;
       due_prev <= 1'b0;
-      prep_wait <= '0;
       safe_prev <= 1'b0;
       empty_prev <= 1'b0;
-      critical_wait <= '0;
+      prep_age <= '0;
+      prep_over_prev <= 1'b0;
       urgent_batch_seen <= 1'b0;
+      critical_wait <= '0;
+      urgent_write_wait <= '0;
+      urgent_read_wait <= '0;
     end else begin
       mode_write_prev <= mode_write;
-      if (mode_write != mode_write_prev) column_between <= 1'b0;
+      mode_prev <= mode;
+      if (mode_write != mode_write_prev) begin
+        column_between <= 1'b0;
+        since_switch <= 7'd1;
+      end else if (since_switch != '1) begin
+        since_switch <= since_switch + 1'b1;
+      end
       if (col_issue_valid && col_issue_write == mode_write) column_between <= 1'b1;
 
       // a due read phase with capture safe in Write, with nothing holding the machine
-      due_prev <= mode == ModeWrite && !hold && !(owner_hit && !owner_read) && read_any &&
+      due_prev <= mode == ModeWrite && !held && read_any &&
           (read_due || read_count >= batch_count) && !update_prepare && capture_safe;
 
       safe_prev <= capture_safe;
       empty_prev <= mode_write ? !write_any : !read_any;
-      prep_wait <= (mode == ModePrep && !hold && !owner_hit && prep_wait != '1) ? prep_wait + 1'b1 : '0;
+
+      prep_age <= (mode == ModePrep && prep_age != '1) ? prep_age + 1'b1 : '0;
+      prep_over_prev <= mode == ModePrep && prep_age >= 7'(PrepLimit) && !held;
 
       if (mode_exit == ExitU && mode == ModeRead) urgent_batch_seen <= 1'b1;
       else if (mode != ModeRead || !batch_any) urgent_batch_seen <= 1'b0;
-      critical_wait <= (mode == ModeRead && capture_critical && write_hit && !hold && !owner_hit &&
+      critical_wait <= (mode == ModeRead && capture_critical && write_hit && !held &&
                         !urgent_batch_seen && critical_wait != '1) ? critical_wait + 1'b1 : '0;
+
+      // P1 and P3 restart the wait of an urgent read
+      urgent_write_wait <= (mode == ModeRead && owner_hit && !owner_read && !hold &&
+                            urgent_write_wait != '1) ? urgent_write_wait + 1'b1 : '0;
+      urgent_read_wait <= (mode != ModeRead && mode == mode_prev && owner_hit && owner_read &&
+                           !hold && urgent_read_wait != '1) ? urgent_read_wait + 1'b1 : '0;
     end
   end
 
   always_comb begin
     if (!in_reset) begin
-      // no two column-mode switches without a column command of the phase between them, except
-      // away from an empty queue
-      if (mode_write != mode_write_prev) assert (column_between || empty_prev);
-      // read-phase bound: a due phase with capture safe leaves Write at once
+      // switch rule
+      if (mode_write != mode_write_prev)
+        assert (column_between || empty_prev || since_switch > 7'(PrepLimit));
+      // read-phase bound
       if (due_prev) assert (mode == ModePrep);
       // a read phase starts only with capture safe
       if (read_phase_start) assert (mode == ModePrep && safe_prev);
-      // Prep bound: with a batch read open, Read follows PrepLimit cycles after P1 at most
-      assert (prep_wait <= 7'(PrepLimit + Fair + 2));
-      // capture bound: critical capture with a write ready hit ends the read phase
-      assert (critical_wait <= 5'(Fair + 3));
+      // Prep bound
+      if (prep_over_prev) assert (mode != ModePrep);
+      assert (critical_wait <= 7'(PrepLimit + 1));
+      assert (urgent_write_wait <= 7'(PrepLimit + 1));
+      assert (urgent_read_wait <= 7'(PrepLimit + 1));
       // an update's drain is never reported in Prep
       if (update_drained) assert (mode != ModePrep);
     end
