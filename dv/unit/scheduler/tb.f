@@ -13,3 +13,4 @@ rtl/eph_sched_issue.sv
 rtl/eph_sched_mode.sv
 rtl/eph_scheduler.sv
 dv/unit/scheduler/tb_eph_scheduler.sv
++incdir+dv/unit/scheduler

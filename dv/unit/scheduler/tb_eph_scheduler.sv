@@ -1643,6 +1643,8 @@ module tb_eph_scheduler;
     drain(1000, "power");
   endtask
 
+  `include "tb_mode_release.svh"
+
   initial begin
     timing = EphTimingDdr5_4800;
     policy = '{
@@ -1702,6 +1704,7 @@ module tb_eph_scheduler;
     test_power();
     test_random(11, 20000);
     test_random(23, 20000);
+    test_mode_release();
 
     if (violations != 0) $fatal(1, "%0d violations", violations);
     $display("PASS tb_eph_scheduler: %0d column commands, %0d row commands, 0 violations",
