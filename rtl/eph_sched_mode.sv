@@ -51,7 +51,6 @@ module eph_sched_mode
 
   logic [IdleWidth-1:0] idle_cycles;
   logic [PrepWidth-1:0] prep_cycles;
-  logic [PrepWidth-1:0] switch_cycles;
   logic switch_seen;
   logic mode_column;
   logic column_switch;
@@ -73,11 +72,11 @@ module eph_sched_mode
   assign mode_write = mode != ModeRead;
   assign mode_column = col_issue_valid && (col_issue_write == mode_write);
 
-  // A phase may switch once it has issued a column command, PrepLimit cycles after the last
-  // switch, or away from an empty queue. The time limit frees a phase whose every request is
-  // held by another bank owner.
+  // A phase may switch once it has issued a column command, after ModeIdleCycles cycles without
+  // one, or away from an empty queue. The idle limit frees a phase whose every request is held
+  // by another bank owner.
   assign current_empty = mode_write ? !write_any : !read_any;
-  assign switch_ok = switch_seen || switch_cycles == PrepWidth'(PrepLimit) || current_empty;
+  assign switch_ok = switch_seen || idle_cycles == IdleWidth'(ModeIdleCycles) || current_empty;
 
   // capture protection
   assign capture_safe = (write_count <= WqCountWidth'(policy.wm_read)) && !capture_pressure;
@@ -152,7 +151,6 @@ module eph_sched_mode
       mode_exit <= ExitNone;
       idle_cycles <= '0;
       prep_cycles <= '0;
-      switch_cycles <= PrepWidth'(PrepLimit);
       urgent_batch <= 1'b0;
       read_phase_start <= 1'b0;
     end else begin
@@ -171,11 +169,8 @@ module eph_sched_mode
         idle_cycles <= idle_cycles + 1'b1;
       end
 
-      if (column_switch) switch_cycles <= '0;
-      else if (switch_cycles != PrepWidth'(PrepLimit)) switch_cycles <= switch_cycles + 1'b1;
-
       if (exit_next == ExitP1) prep_cycles <= '0;
-      else if (mode == ModePrep && prep_cycles != PrepWidth'(PrepLimit))
+      else if (mode == ModePrep && !hold && prep_cycles != PrepWidth'(PrepLimit))
         prep_cycles <= prep_cycles + 1'b1;
 
       // a read at age_cap is served with its whole batch
@@ -227,7 +222,7 @@ module eph_sched_mode
     end
   end
 
-  // no two column-mode switches within PrepLimit cycles without a column command between them
+  // no two column-mode switches within ModeIdleCycles cycles without a column command between
   eph_mode_switch_after_column :
   assert property (@(posedge clk) disable iff (!rst_n) column_switch |-> switch_ok);
 
@@ -240,7 +235,7 @@ module eph_sched_mode
   assert property (@(posedge clk) disable iff (!rst_n)
       mode == ModeWrite && !hold && !urgent_held && phase_due && capture_safe |=> mode == ModePrep);
 
-  // Prep bound: Prep ends in the first free cycle after PrepLimit cycles in Prep
+  // Prep bound: Prep ends in the first free cycle after PrepLimit unheld cycles in Prep
   eph_mode_prep_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       mode == ModePrep && prep_cycles >= PrepWidth'(PrepLimit) && !hold && !urgent_held |=>

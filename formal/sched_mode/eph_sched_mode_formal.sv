@@ -177,9 +177,9 @@ module eph_sched_mode_formal
       mode_prev <= mode;
       if (mode_write != mode_write_prev) begin
         column_between <= 1'b0;
-        since_switch <= 7'd1;
+        since_switch <= 7'(!hold);
       end else if (since_switch != '1) begin
-        since_switch <= since_switch + 1'b1;
+        since_switch <= since_switch + 7'(!hold);
       end
       if (col_issue_valid && col_issue_write == mode_write) column_between <= 1'b1;
 
@@ -190,7 +190,8 @@ module eph_sched_mode_formal
       safe_prev <= capture_safe;
       empty_prev <= mode_write ? !write_any : !read_any;
 
-      prep_age <= (mode == ModePrep && prep_age != '1) ? prep_age + 1'b1 : '0;
+      if (mode != ModePrep) prep_age <= '0;
+      else if (!hold && prep_age != '1) prep_age <= prep_age + 1'b1;
       prep_over_prev <= mode == ModePrep && prep_age >= 7'(PrepLimit) && !held;
 
       if (mode_exit == ExitU && mode == ModeRead) urgent_batch_seen <= 1'b1;
@@ -210,16 +211,16 @@ module eph_sched_mode_formal
     if (!in_reset) begin
       // switch rule
       if (mode_write != mode_write_prev)
-        assert (column_between || empty_prev || since_switch > 7'(PrepLimit));
+        assert (column_between || empty_prev || since_switch > 7'(ModeIdleCycles));
       // read-phase bound
       if (due_prev) assert (mode == ModePrep);
       // a read phase starts only with capture safe
       if (read_phase_start) assert (mode == ModePrep && safe_prev);
       // Prep bound
       if (prep_over_prev) assert (mode != ModePrep);
-      assert (critical_wait <= 7'(PrepLimit + 1));
-      assert (urgent_write_wait <= 7'(PrepLimit + 1));
-      assert (urgent_read_wait <= 7'(PrepLimit + 1));
+      assert (critical_wait <= 7'(ModeIdleCycles + 1));
+      assert (urgent_write_wait <= 7'(ModeIdleCycles + 1));
+      assert (urgent_read_wait <= 7'(ModeIdleCycles + 1));
       // an update's drain is never reported in Prep
       if (update_drained) assert (mode != ModePrep);
     end
