@@ -281,9 +281,10 @@ read phase starts with hits.
 A ready hit is a pending request, not blocked, whose bank is open on its row,
 that its bank's owner allows, and whose bank index has no urgent refresh.
 ``switch_ok`` is true once the column mode has issued a column command since
-it last switched, once ``PrepLimit`` cycles have passed since that
-switch, and while the current queue has no pending request. A blocked read
-(partial forwarding) counts neither as waiting nor as due.
+it last switched, once it has gone ``ModeIdleCycles`` cycles without one since
+that switch, and while the current queue has no pending request. Cycles in
+which ``hold`` is asserted are not counted. A blocked read (partial
+forwarding) counts neither as waiting nor as due.
 
 The machine uses four conditions, computed from registered summaries:
 
@@ -328,8 +329,8 @@ because the tag window, rather than the queue, holds the trace buffer back.
      - Read
      - P2 open
      - every bank the batch owns is open on the row of one of its batch
-       reads, or Prep has lasted ``PrepLimit`` (64) cycles, or no write is
-       pending
+       reads, or Prep has lasted ``PrepLimit`` (64) cycles without ``hold``,
+       or no write is pending
    * - Prep
      - Write
      - P3 abort
@@ -362,32 +363,33 @@ at batch formation and cleared at RD issue or when the batch is dropped.
 When several transitions hold, the first row of the table names the one
 taken and counted.
 
-The time limit in ``switch_ok`` is needed because a phase may be unable to
+The idle limit in ``switch_ok`` is needed because a phase may be unable to
 issue at all. In Prep the batch can own the banks of every pending write,
-and in Read an urgent write can own the bank of every pending read, open on
-another row. ``PrepLimit`` is also the slowest first column command of a
-phase that opens its rows, so the limit does not cut a phase short in normal
-operation.
+in Read an urgent write can own the bank of every pending read, open on
+another row, and in Write an urgent read can close the bank of every
+pending write. ``ModeIdleCycles`` is the limit at which W4 already counts a
+write phase as starved, and it keeps the scheduler's idle bound
+(``ModeIdleCycles`` + 8 cycles).
 
-The machine keeps the following bounds, with every count in cycles and
-without any assumption on when the rest of the scheduler issues:
+The machine keeps the following bounds, counted in cycles without ``hold``
+and without any assumption on when the rest of the scheduler issues:
 
-* Switch rule: the column mode never switches twice within ``PrepLimit``
-  cycles without a column command in between, except away from an empty
-  queue.
+* Switch rule: the column mode never switches twice within
+  ``ModeIdleCycles`` cycles without a column command in between, except away
+  from an empty queue.
 * Read phase: a due read phase with capture safe leaves Write in the next
   cycle unless the machine is held.
-* Prep: Prep ends by P2 or P3 in the first cycle after ``PrepLimit``
-  cycles in Prep in which the machine is not held.
+* Prep: Prep ends by P2 or P3 in the first cycle in which the machine is
+  not held after ``PrepLimit`` cycles in Prep without ``hold``.
 * Capture: Read with ``capture_critical`` and a write ready hit returns to
   Write in the first cycle in which the machine is not held and
-  ``switch_ok`` is true, so within ``PrepLimit`` + 1 cycles of P2, W3, W4
-  or U, unless a batch formed by U holds R3 off.
+  ``switch_ok`` is true, so within ``ModeIdleCycles`` + 1 cycles, unless a
+  batch formed by U holds R3 off.
 * Urgent: an urgent write that is a ready hit in Read takes the machine to
-  Write within ``PrepLimit`` + 1 cycles. An urgent read that is a ready hit
-  in Write or Prep takes it to Read within ``PrepLimit`` + 1 cycles unless
-  P1 or P3 fires in that time. The urgent owner then issues first in the new
-  mode, because it owns its bank and is a ready hit.
+  Write within ``ModeIdleCycles`` + 1 cycles. An urgent read that is a
+  ready hit in Write or Prep takes it to Read within ``ModeIdleCycles`` + 1
+  cycles unless P1 or P3 fires in that time. The urgent owner then issues
+  first in the new mode, because it owns its bank and is a ready hit.
 
 Prep keeps issuing writes to every bank that the batch does not own, so the
 time spent opening the batch's rows costs the bus little. ``PrepLimit``
