@@ -39,17 +39,12 @@ const
   UPDATE_CYCLES: 2;
 
   BATCH_BOUND: 24;
-  PREP_BOUND: PREP_LIMIT + 4;
   URGENT_BOUND: 12;
 
   -- rule fixes; false restores the rule from before the fix
   FIX_SWITCH_OK: true;
   FIX_ONE_OWNER: true;
   FIX_PREP_WRITE_HITS: true;
-
-  -- not in the architecture: switch_ok also holds while another owner holds
-  -- every pending request of the current queue
-  OWNER_SWITCH: false;
 
 type
   write_index: 0..WRITES-1;
@@ -104,8 +99,9 @@ var
 
   mode: mode_e;
   column_seen: boolean;
+  switch_cycles: 0..IDLE_LIMIT;
   idle_cycles: 0..IDLE_LIMIT;
-  prep_cycles: 0..PREP_BOUND;
+  prep_cycles: 0..PREP_LIMIT;
   urgent_batch: boolean;
 
   open: array [bank_t] of boolean;
@@ -367,31 +363,22 @@ begin
   endforall;
 end;
 
-function held_by_owner(q: request_t): boolean;
-var b: bank_t;
-begin
-  b := bank_of(q);
-  if urgent_owns(b) then return !is_owner(q); endif;
-  if batch_owns(b) then return !is_batch(q) & !(hits(q) & batch_hit_on(b)); endif;
-  return false;
-end;
-
--- the current queue is empty, or with OWNER_SWITCH held by other owners
-function queue_released(): boolean;
+-- the current queue is empty
+function queue_empty(): boolean;
 var q: request_t;
 begin
   q.valid := true;
   q.read := !mode_write(mode);
   for i: write_index do
     q.index := i;
-    if present(q.read, i) & !(OWNER_SWITCH & held_by_owner(q)) then return false; endif;
+    if present(q.read, i) then return false; endif;
   endfor;
   return true;
 end;
 
 function switch_ok(): boolean;
 begin
-  return !FIX_SWITCH_OK | column_seen | queue_released();
+  return !FIX_SWITCH_OK | column_seen | switch_cycles = IDLE_LIMIT | queue_empty();
 end;
 
 -- no new read phase once the update's own has run
@@ -653,6 +640,8 @@ procedure cycle(capture_in: boolean; read_in: boolean; read_bank: bank_t; read_r
 var exit: exit_e;
     was_write: boolean;
     empty_before: boolean;
+    limit_before: boolean;
+    held_before: boolean;
     stopped: boolean;
     row_pick: request_t;
     col_pick: request_t;
@@ -667,8 +656,10 @@ begin
   -- decisions from the state at the start of the cycle
   exit := mode_exit();
   was_write := mode_write(mode);
-  empty_before := queue_released();
+  empty_before := queue_empty();
+  limit_before := switch_cycles = IDLE_LIMIT;
   stopped := update = UPD_STOP | update = UPD_ACK;
+  held_before := stopped | (owner_hit() & owner.read != mode_write(mode));
 
   row_pick := clear_request();
   col_pick := clear_request();
@@ -753,8 +744,8 @@ begin
   endif;
   if mode != PREP then undefine prep_cycles; endif;
   if mode = PREP & exit != P1 then
-    assert prep_cycles < PREP_BOUND "Prep not left within its bound";
-    prep_cycles := prep_cycles + 1;
+    assert held_before | prep_cycles < PREP_LIMIT "Prep not left within its bound";
+    if prep_cycles < PREP_LIMIT & !stopped then prep_cycles := prep_cycles + 1; endif;
   endif;
   if mode = READ then urgent_batch := urgent_batch & batch_left(); else urgent_batch := false; endif;
   if mode = WRITE & exit = NO_EXIT then
@@ -762,10 +753,14 @@ begin
   endif;
   if mode != WRITE then idle_cycles := 0; endif;
 
-  -- no two column mode switches without a column command between
+  -- no two column mode switches within IDLE_LIMIT unheld cycles without a column command between
   if mode_write(mode) != was_write then
-    assert column_seen | empty_before "column mode switched twice without a column command";
+    assert column_seen | empty_before | limit_before
+      "column mode switched twice without a column command";
     column_seen := false;
+    switch_cycles := 0;
+  elsif switch_cycles < IDLE_LIMIT & !stopped then
+    switch_cycles := switch_cycles + 1;
   endif;
 
   -- refresh of capture's index, at a P1 or with no read pending at the low watermark
@@ -898,6 +893,7 @@ begin
   read_credit := true;
   mode := READ;
   column_seen := false;
+  switch_cycles := 0;
   idle_cycles := 0;
   undefine prep_cycles;
   urgent_batch := false;
