@@ -118,28 +118,28 @@ Weaknesses found
      - ``make model`` fails: ``model/pipeline.m`` checks the Write, Prep
        and Read machine, bank ownership, refresh of capture's index and the
        update's prepare phase at 2 banks, 3 writes and 2 reads (sizes in the
-       verification plan) and stops on two holds of the architecture's
-       ``switch_ok`` rule. PM1: in Read, writes to both banks arrive and R2
-       switches to Write before any WR, a due read phase then takes P1, and
-       in Prep the batch owns both banks and opens its rows. Expected: P2
-       within ``PrepLimit``. Seen: no WR can issue, so ``switch_ok`` stays
-       false, P2 and U never fire, and only P3 or a write to another bank
-       ends Prep. PM2: Prep ends by P2 with the only batch read in a bank
-       whose urgent owner is a write, open on the capture row. Expected: U
-       to Write within the urgent bound. Seen: neither the RD nor its PRE
-       may issue, so Read never issues a column command and no exit fires.
-       The proof in ``formal/sched_mode`` assumes that a phase issues its
-       first column command within 4 cycles, which excludes both. With
-       ``switch_ok`` also true while other owners hold every pending request
-       of the current queue (``OWNER_SWITCH``, not in the architecture) the
-       urgent bound did not fail in a run cut at 100 errors, and the first
-       Prep failure is PM3: Prep entered before the first WR meets an urgent
-       REFsb, and P2 waits for a WR after tRP, tRFCsb and tRCD, beyond
-       ``PrepLimit`` + 4. It also loses a record after a read phase with a
-       chain in each bank followed by an update, which the model's 4 bursts
-       of headroom do not cover and which is not claimed against the
-       architecture's budget. The model leaves out the pipeline stages, more
-       than one bank index, forwarding, AXI writes and ``capture_age_cap``.
+       verification plan). The two holds of the earlier ``switch_ok`` rule
+       are fixed by the idle limit in ``switch_ok``: a Prep whose writes the
+       batch holds (PM1) and a Read whose only batch read an urgent write
+       holds (PM2) now end within the architecture's bounds, and a run found
+       no Prep, urgent, batch or switch failure before its first error. The
+       scheduler testbench case ``test_mode_release`` reproduces the hold in
+       the RTL: a read that turns urgent just after R2 closes the bank of the
+       only write, and with the earlier rule the DFI stayed idle while the
+       read waited as a ready hit (``eph_sched_idle_bound``). The first
+       error is now PM4, a lost record: an update arrives in Write, P1 and P2
+       take a batch of both reads into Read, the update's quiesce falls in
+       the read phase, and capture fills its 4 bursts of headroom before
+       Write returns. The model's headroom does not cover a read phase and a
+       quiesce together, and the loss is not claimed against the
+       architecture's budget. ``eph_sched_no_thrash`` in
+       ``rtl/eph_scheduler.sv`` still states the earlier rule, so the
+       scheduler testbench fails in its random traffic (seed 23, a W4 after
+       an all-bank refresh in a Write phase with no WR yet) and in
+       ``test_mode_release`` until that assertion allows a switch
+       ``ModeIdleCycles`` cycles after the last one. The model leaves out the
+       pipeline stages, more than one bank index, forwarding, AXI writes and
+       ``capture_age_cap``.
    * - specification questions from verification
      - Open readings: whether a COMMIT read in cycle A may cover bursts whose
        last data phase was in cycle A - 1, whether RECORDS counts a record

@@ -339,6 +339,16 @@ rules in play. The deep tasks build it with all 32 banks. Every timer and
 every recorded distance is overwritten or saturates within a few cycles, so
 k-induction at depth 8 proves the properties for all time.
 
+The mode harness (``formal/sched_mode``) builds ``eph_sched_mode`` with 4
+write and 4 read entries. The ready-stage summaries, the urgent owner,
+capture pressure, the update request and the column commands on the DFI are
+free inputs, constrained only to agree with each other (a hit is pending,
+the counts match, the owner's hit is a hit of its queue) and with a legal
+policy held constant. Nothing is assumed about when a phase issues or when
+the batch's rows open, so a phase that never issues is covered. The harness
+measures the mode machine's bounds in the architecture with counters of its
+own, and abc pdr proves them for all time.
+
 .. list-table:: Formal tasks, with times measured on a shared machine running
    other jobs (wall time) and the processor time of the task
    :header-rows: 1
@@ -371,12 +381,12 @@ k-induction at depth 8 proves the properties for all time.
      - smtbmc bitwuzla
      - 26 s, 23 s and 33 s, 22 s
    * - sched_mode
-     - urgent read and write bounds, idle bound, no two switches without a
-       column command
+     - switch rule, read-phase, Prep, capture and urgent bounds, a read
+       phase only with capture safe, no drain reported in Prep
      - 4 reads, 4 writes
      - unbounded
      - abc pdr
-     - 2 s, 2 s
+     - 135 s, 95 s
    * - merger_deep_bmc, merger_deep_flush (``make formal-deep``)
      - as merger_bmc and merger_flush
      - 3 streams, 4-bit timestamps
@@ -712,9 +722,12 @@ The model checks the following. The model's own bounds are given with each.
 
 * No record lost: capture never finds its 4 bursts of headroom full.
 * A formed batch has issued its last RD within 24 cycles, across a cut by R3.
-* The column mode never switches twice without a column command of the
-  current mode between, except away from an empty queue.
-* Prep lasts at most ``PrepLimit`` + 4 cycles.
+* The column mode never switches twice within ``ModeIdleCycles`` cycles
+  outside an update's quiesce without a column command of the current mode
+  between, except away from an empty queue.
+* Prep ends in the first cycle that neither the quiesce nor an urgent owner
+  of the current mode holds, once it has lasted ``PrepLimit`` cycles outside
+  the quiesce.
 * One owner per bank: a row command to an owned bank serves its owner, no
   column command goes to an owned bank off its owner's row, and the urgent
   owner issues within 12 cycles, not counting cycles in which an update or a
@@ -739,10 +752,9 @@ timers met". A requested REFsb that is not urgent closes a bank once no
 request of the current mode hits its open row. After the update's read
 phase, P1, W3 and W4 wait for the update to end, and U does not.
 
-``make model`` gave the results below with 3 threads on a loaded machine.
+``make model`` gave the results below with 2 threads on a loaded machine.
 The pipeline model stops at its first error. The search is multi-threaded,
-so the first error and the state count differ from run to run, and another
-run stopped first at case PM2 after 327,250 states and 8 s.
+so the first error and the state count differ from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -754,18 +766,11 @@ run stopped first at case PM2 after 327,250 states and 8 s.
      - Result
    * - ordering
      - 967,312
-     - 2,938,715, 23 s
+     - 2,938,715, 34 s
      - no error
    * - pipeline
-     - 1,131,243
-     - 1,966,002, 28 s
-     - Prep not left within its bound (case PM1)
+     - 7,450,880
+     - 14,945,905, 276 s
+     - capture record lost (case PM4)
 
-Both cases are listed in the known issues. With ``OWNER_SWITCH`` set (a rule
-that is not in the architecture: ``switch_ok`` also holds while other owners
-hold every pending request of the current queue), a run by hand with
-``--max-errors 100`` reported 87 Prep bounds and 13 lost records, and no
-urgent bound, after 6,220,720 states and 224 s. The first Prep trace is a
-Prep that meets an urgent refresh before its first WR (case PM3), and the
-first loss trace is a read phase with a chain in each bank followed by an
-update. The other traces were not examined.
+The case is listed in the known issues.
