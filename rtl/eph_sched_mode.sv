@@ -72,9 +72,11 @@ module eph_sched_mode
   assign mode_write = mode != ModeRead;
   assign mode_column = col_issue_valid && (col_issue_write == mode_write);
 
-  // a phase may switch once it has issued a column command, or away from an empty queue
+  // A phase may switch once it has issued a column command, after ModeIdleCycles cycles without
+  // one, or away from an empty queue. The idle limit frees a phase whose every request is held
+  // by another bank owner.
   assign current_empty = mode_write ? !write_any : !read_any;
-  assign switch_ok = switch_seen || current_empty;
+  assign switch_ok = switch_seen || idle_cycles == IdleWidth'(ModeIdleCycles) || current_empty;
 
   // capture protection
   assign capture_safe = (write_count <= WqCountWidth'(policy.wm_read)) && !capture_pressure;
@@ -168,7 +170,7 @@ module eph_sched_mode
       end
 
       if (exit_next == ExitP1) prep_cycles <= '0;
-      else if (mode == ModePrep && prep_cycles != PrepWidth'(PrepLimit))
+      else if (mode == ModePrep && !hold && prep_cycles != PrepWidth'(PrepLimit))
         prep_cycles <= prep_cycles + 1'b1;
 
       // a read at age_cap is served with its whole batch
@@ -220,7 +222,7 @@ module eph_sched_mode
     end
   end
 
-  // no two column-mode switches without a column command of the phase between them
+  // no two column-mode switches within ModeIdleCycles cycles without a column command between
   eph_mode_switch_after_column :
   assert property (@(posedge clk) disable iff (!rst_n) column_switch |-> switch_ok);
 
@@ -233,17 +235,22 @@ module eph_sched_mode
   assert property (@(posedge clk) disable iff (!rst_n)
       mode == ModeWrite && !hold && !urgent_held && phase_due && capture_safe |=> mode == ModePrep);
 
-  // Prep bound: a batch is in Read PrepLimit + 1 cycles after P1
+  // Prep bound: Prep ends in the first free cycle after PrepLimit unheld cycles in Prep
   eph_mode_prep_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mode == ModePrep && prep_cycles >= PrepWidth'(PrepLimit) && batch_any && switch_ok &&
-      !hold && !urgent_held |=> mode == ModeRead);
+      mode == ModePrep && prep_cycles >= PrepWidth'(PrepLimit) && !hold && !urgent_held |=>
+      mode != ModePrep);
 
   // capture bound: critical capture ends a read phase once a write is a ready hit
   eph_mode_capture_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       mode == ModeRead && capture_critical && write_hit && switch_ok && !urgent_batch && !hold &&
       !urgent_held |=> mode == ModeWrite);
+
+  // urgent bound: an urgent ready hit of the other mode ends a phase free to switch
+  eph_mode_urgent_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      urgent_other && switch_ok && !hold |-> exit_next != ExitNone);
 
   // one read phase for each update
   eph_mode_update_one_phase :
