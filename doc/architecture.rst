@@ -644,6 +644,12 @@ previous REFsb, whichever is later, so the hold lasts at most
 to a REFsb, and with Prep's 64 cycles it stays below the term of a read that
 meets the REFsb of its own index.
 
+A REFsb that is not urgent does not hold the ACT of the urgent owner, because
+the urgent owner goes ahead of such a refresh among row commands. The owner
+is one request, so it can delay that REFsb by one ACT's tRRD_L and one retry.
+The REFsb of capture's own index taken before the limit is urgent, so the
+budget terms above do not depend on this case.
+
 Power-down and self-refresh
 ---------------------------
 

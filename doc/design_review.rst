@@ -474,3 +474,45 @@ plan before RTL.
      - low
      - Corrected.
      - \-
+
+Review of the switch limit
+--------------------------
+
+The Murphi pipeline model found two states in which the mode machine could
+not leave its phase: Prep with the batch owning the bank of every pending
+write before the first WR (PM1), and Read whose only batch read sits in a
+bank that an urgent write owns (PM2). Every exit but P1 and P3 needed
+``switch_ok``, which needed a column command of the phase. The scheduler
+unit case ``test_mode_release`` reaches the same state in Write. The plan
+added a time limit to ``switch_ok``, first ``PrepLimit`` cycles, and was
+reviewed before the RTL landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - With a 64-cycle limit, R2 to Write for a write hit, a due read's PRE
+       to the same bank and P1 at the next cycle leave the DFI idle from
+       about cycle 15 to 69 while the read is a ready hit with its timers
+       met, so the 24-cycle idle bound fails.
+     - medium
+     - The limit is ``ModeIdleCycles`` (16) cycles without a column
+       command, the count W4 already uses, so the idle bound of
+       ``ModeIdleCycles`` + 8 holds. Held cycles are not counted.
+     - ``test_mode_release``, ``eph_sched_idle_bound``
+   * - S2
+     - The specification, the scheduler's ``eph_sched_no_thrash`` and the
+       pipeline model still required a column command between every two
+       switches, so the fixed machine broke all three.
+     - low
+     - The specification's switch rule states the limit, the assertion
+       allows a switch ``ModeIdleCycles`` cycles after the last one, and
+       the model uses the limit. The proof in ``formal/sched_mode`` no
+       longer assumes when a phase issues.
+     - ``make formal``, ``make model``

@@ -1161,8 +1161,12 @@ The mode is Write, Prep or Read. Write and Prep issue WR, Read issues RD. A
 ready hit is a pending request, not blocked by partial forwarding, whose
 bank is open on its row, that its bank's owner allows, and whose bank index
 has no urgent refresh. ``switch_ok`` is true once a column command of the
-current mode has issued since the last switch, and also while the current
-queue has no pending request. A read is due once it has waited
+current mode has issued since the last switch, once 16 cycles without a
+column command have passed since it (cycles in which the scheduler is held
+are not counted), and while the current queue has no pending request. The
+16-cycle limit lets a phase that cannot issue at all, because another owner
+holds the bank of every pending request of its mode, end within the idle
+bound. A read is due once it has waited
 ``batch_time`` cycles, unblocked. The read batch is the set of unblocked
 pending reads at the moment it is formed. In Read the batch owns every bank
 that a batch read addresses, and in Prep every such bank whose open row no

@@ -84,6 +84,12 @@ and architecture documents.
 Pipeline model
 --------------
 
+This section records the pipeline model as it was checked against the
+earlier mode rules (exits W1 to W5 and R1 to R5, reservation levels), and the
+decisions taken from it. ``model/pipeline.m`` now follows the Write, Prep and
+Read machine, and its scope and results are given in ``verification.rst``.
+The runs below were not repeated on it.
+
 Scope
 ~~~~~
 

@@ -137,8 +137,10 @@ module eph_sched_pick
 
   // the refresh candidate shows a REFsb from the cycle after its index closes until it is placed
   logic refsb_wait;
+  logic refsb_urgent;
 
   assign refsb_wait = ref_pick.cmd == CmdRefsb;
+  assign refsb_urgent = ref_pick.cls == ClassUrgent;
 
   // the refresh and power candidates wait while a command to one of their banks, another
   // refresh or, for power, any command is in flight
@@ -209,9 +211,12 @@ module eph_sched_pick
     rq_row_ok = rq_row_next;
 
     // Once a REFsb's banks are closed no ACT goes until it is placed, because an ACT picked while
-    // the REFsb waits for tRP can push it back by tRRD_L again and again.
-    if (refsb_wait && wq_row_next.cmd == CmdAct) wq_row_ok.valid = 1'b0;
-    if (refsb_wait && rq_row_next.cmd == CmdAct) rq_row_ok.valid = 1'b0;
+    // the REFsb waits for tRP can push it back by tRRD_L again and again. The urgent owner's ACT
+    // still goes ahead of a REFsb that is not urgent, as it does among row commands.
+    if (refsb_wait && wq_row_next.cmd == CmdAct && (refsb_urgent || wq_row_next.cls != ClassUrgent))
+      wq_row_ok.valid = 1'b0;
+    if (refsb_wait && rq_row_next.cmd == CmdAct && (refsb_urgent || rq_row_next.cls != ClassUrgent))
+      rq_row_ok.valid = 1'b0;
 
     ref_ok = s2_ref;
     pwr_ok = s2_pwr;
@@ -283,10 +288,11 @@ module eph_sched_pick
   assign group_long = s3_col_live.write ? wr_group_long : rd_group_long;
 
 `ifndef SYNTHESIS
-  // no ACT is chosen while a REFsb waits
+  // no ACT is chosen while a REFsb waits, but the urgent owner's ahead of a REFsb that is not urgent
   eph_sched_refsb_act_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      refsb_wait |-> !(row_choice.valid && row_choice.cmd == CmdAct));
+      refsb_wait && (refsb_urgent || row_choice.cls != ClassUrgent) |->
+      !(row_choice.valid && row_choice.cmd == CmdAct));
 
   // a refresh PRE is not picked again while it is on its way to the DFI
   eph_sched_ref_pre_once :

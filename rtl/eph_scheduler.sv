@@ -378,6 +378,7 @@ module eph_scheduler
   int unsigned urgent_run;
   logic mode_prev;
   logic column_seen;
+  int unsigned switch_age;
 
   always_comb begin
     dfi_idle = 1'b1;
@@ -408,6 +409,7 @@ module eph_scheduler
       urgent_run <= 0;
       mode_prev <= 1'b0;
       column_seen <= 1'b1;
+      switch_age <= ModeIdleCycles;
     end else begin
       idle_run <= (dfi_idle && hit_waits) ? idle_run + 1 : 0;
       // cycles of tRFC after a refresh, plus the ACT and column command behind it
@@ -417,6 +419,8 @@ module eph_scheduler
       mode_prev <= mode_write;
       if (mode_write != mode_prev) column_seen <= col_issue_valid;
       else if (col_issue_valid) column_seen <= 1'b1;
+      if (mode_write != mode_prev) switch_age <= 0;
+      else if (switch_age < ModeIdleCycles) switch_age <= switch_age + 1;
     end
   end
 
@@ -463,9 +467,10 @@ module eph_scheduler
   eph_sched_urgent_bound :
   assert property (@(posedge clk) disable iff (!rst_n) urgent_run <= UrgentBound);
 
-  // no two mode switches without a column command between them
+  // no two mode switches within ModeIdleCycles cycles without a column command between them
   eph_sched_no_thrash :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_write != mode_prev |-> column_seen);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode_write != mode_prev |-> column_seen || switch_age >= ModeIdleCycles);
 `endif
 
 endmodule
