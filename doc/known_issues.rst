@@ -55,9 +55,16 @@ Weaknesses found
      - Reason
    * - budget drain rate
      - The loss and latency budgets assume that write phases drain 1/6 burst
-       a cycle net. The zero-loss runs show longer holds after updates than
-       that rate gives, and the budget was not recomputed from measured
-       drain rates.
+       a cycle net and that a PHY update stops the scheduler for 174 cycles.
+       A trace of the DFI commands of zero_loss on seeds 2, 3 and 5
+       (``dv/scripts/dfi_trace_summary.py``) measured 0.144 to 0.171 burst a
+       cycle net in write phases, and about 400 cycles from an update's
+       request to the first command after it, because the drain to
+       ``wm_low`` does not finish before the quiesce. Every read over the
+       limit went to the bank index whose REFsb ran in that read's own
+       batch, and R3 then ended the batch before the read's RD, a case the
+       budget has no term for. The budget was not recomputed from these
+       figures.
    * - assertions before the first reset
      - From a random initial state the block's concurrent assertions can
        fire in the cycles before ``rst_n`` is first asserted, because
@@ -108,12 +115,7 @@ Weaknesses found
        the read phase, and capture fills its 4 bursts of headroom before
        Write returns. The model's headroom does not cover a read phase and a
        quiesce together, and the loss is not claimed against the
-       architecture's budget. ``eph_sched_no_thrash`` in
-       ``rtl/eph_scheduler.sv`` still states the earlier rule, so the
-       scheduler testbench fails in its random traffic (seed 23, a W4 after
-       an all-bank refresh in a Write phase with no WR yet) and in
-       ``test_mode_release`` until that assertion allows a switch
-       ``ModeIdleCycles`` cycles after the last one. The model leaves out the
+       architecture's budget. The model leaves out the
        pipeline stages, more than one bank index, forwarding, AXI writes and
        ``capture_age_cap``.
    * - specification questions from verification
