@@ -14,22 +14,18 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - host read latency of zero_loss on seeds 2, 3 and 5 (200,000 cycles)
-     - No record is lost and the order is exact on seeds 1 to 5, and seeds
-       1 and 4 meet the limit (986 cycles in ``make test``, 969 in
-       ``make test-long``). Seeds 2, 3 and 5 reach 1,191, 1,046 and 1,042
-       cycles against the 1,024-cycle limit (``make test-long``), each for a
-       few reads accepted while the write queue was held above ``wm_read``
-       after a PHY update. The budget of
-       the architecture document puts the worst case at 939 cycles, so its
-       drain rate of 1/6 burst a cycle after an update is higher than the
-       block achieves. With ``wm_read`` at 32, an earlier value of this
-       revision, the same seeds measured 835, 1,010 and 995 cycles, but a
-       full read queue's batch was then cut by R3 and update_on_capture_refresh
-       measured 1,070. The reset value follows the budget (a full read
-       queue's batch must end below the queue depth), not these results.
-       Several attempts were made at this target in this revision, and the
-       figures given are the best of the revision as built.
+   * - host read latency of zero_loss on seeds 4 and 5 (200,000 cycles)
+     - No record is lost and the order is exact on seeds 1 to 5. Seeds 1,
+       2 and 3 meet the limit (746 cycles in ``make test``, 894 and 888 in
+       ``make test-long``), and seeds 4 and 5 reach 1,069 and 1,045 cycles
+       against the 1,024-cycle limit (``make test-long``). The budget of
+       the architecture document puts the worst case at 939 cycles. The
+       drain rates and the update stop it assumes are higher than measured,
+       and the case of a read cut out of its own batch by R3 is not in it
+       (budget drain rate, below). Before the refresh closing of this
+       revision the same seeds measured 1,191, 1,046, 969 and 1,042 cycles,
+       so the misses move between seeds. Several attempts were made at this
+       target, and the figures given are those of the revision as built.
    * - mutant row 31
      - Row 31 (a reset of the scheduler's pick stage inverted) survived the
        scheduler unit testbench in a development run of ``make mutants``.
@@ -114,8 +110,11 @@ Weaknesses found
        take a batch of both reads into Read, the update's quiesce falls in
        the read phase, and capture fills its 4 bursts of headroom before
        Write returns. The model's headroom does not cover a read phase and a
-       quiesce together, and the loss is not claimed against the
-       architecture's budget. The model leaves out the
+       quiesce together. The architecture's loss budget counts an update
+       requested as a full read queue's phase starts, within the merger's
+       156-cycle margin, and no top-level run has lost a record, so the
+       loss is taken as an effect of the model's scale, but this was argued
+       and not shown with a larger model. The model leaves out the
        pipeline stages, more than one bank index, forwarding, AXI writes and
        ``capture_age_cap``.
    * - specification questions from verification
@@ -137,10 +136,17 @@ Checks not run in CI
    * - mutant rows outside the ingress, merger and update units
      - ``make check`` runs the rows of the ingress, merger and update units
        (``make mutants-ci``), which their unit testbenches kill. ``make
-       mutants`` runs every row, which took 41 minutes on a loaded machine,
-       over the half hour that CI aims at. Most of that time is the first
-       build of each named top-level test. The power and refresh rows run
-       there too, because row 49 survives (above).
+       mutants`` runs every row. It took 41 minutes on a loaded machine,
+       mostly the first build of each named top-level test. Building the
+       rows' copies from the test build's object cache was tried: each
+       top-level row then compiled one C++ file, but still converted the
+       whole testbench (about 90 s of processor time) and ran its test,
+       and a ``.ci/run`` with every row had not finished after 70 minutes on
+       a loaded machine, so the full table stays outside CI. Rows 36 and
+       51 were run alone on the final tree (``mutants.py run --only``) and
+       are killed, and row 49 is proved equivalent. Row 31 survived a
+       development run (above). The whole table was not run on the final
+       revision.
    * - deep formal tasks
      - ``make formal-deep`` runs outside CI for its run time. It repeats the
        merger proof one cycle deeper (depth 14, 13 with flush) and proves
@@ -150,7 +156,6 @@ Checks not run in CI
      - ``make test-long``, about four minutes a seed.
    * - four-state simulation, gate level, layout, equivalence, synthesis
      - Release targets (``make test-4state``, ``make gate``, ``make pnr``,
-       ``make equiv``, ``make synth``), run by hand. The gate-level reset
-       check runs in Icarus; the top-level test on the netlist runs in the
-       four-state simulator, because Icarus cannot parse the testbench.
-       ``make test-4state`` was not rerun on the final revision.
+       ``make equiv``, ``make synth``), run by hand. All passed on the final
+       revision (``tools/README.rst``). The gate-level reset check and the
+       tests on the netlist run in the four-state simulator.

@@ -56,8 +56,8 @@ Tests
 -----
 
 Every test below runs in ``make test`` from ``dv/tests/ci_tests.txt`` on a
-fixed seed. The tests in
-``dv/tests/known_failing.txt`` fail and are listed in the known issues.
+fixed seed. A test listed in ``dv/tests/known_failing.txt`` fails and is
+listed in the known issues. The list is empty on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -661,8 +661,8 @@ understood.
 RTL lines are excluded from the count only in ``dv/coverage.vlt``, each with
 its reason. None is excluded on this revision.
 
-On this revision ``make coverage`` measures 98.3% of 2,970 RTL lines and
-97.8% of 1,318 branches over the 53 passing runs, and 238 of the 245
+On this revision ``make coverage`` measures 98.3% of 2,988 RTL lines and
+98.0% of 1,328 branches over the 61 passing runs, and 238 of the 245
 cover point bins are hit. The seven unhit bins are waived: the trigger at
 ``2*size - 1``, ARM during a loss episode, the holding register, reset in
 Triggered, Stopping and Done, and reset in power-down. In ``make check`` the

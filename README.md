@@ -63,8 +63,8 @@ a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
 `make check` runs the checks of every landing: `lint`, `test` (unit testbenches, then the
 top-level tests on a build with line, branch and cover point coverage), `elab`, `coverage`,
 `formal` and `mutants-ci` (the mutant rows of the ingress, merger and update units). CI
-calls it through `.ci/run`, which took 14 minutes 55 seconds on a clean clone with an empty HOME on
-an 8-core machine. Other targets are `formal-deep` (the deeper proofs), `mutants` (every
+calls it through `.ci/run`, which took 17 minutes 17 seconds on a clean clone with an empty HOME on
+an 8-core machine that was also running an equivalence check and two mutant rows. Other targets are `formal-deep` (the deeper proofs), `mutants` (every
 row), `test-long` (zero_loss on seeds 2 to 5), `model`, `synth`, `pnr`, `equiv`, `gate` and
 `test-4state`. The whole design is past 40,000 cells, so `make pnr` lays it out unit by unit
 (`eph_ingress`, `eph_merger`, `eph_trace_buffer`, `eph_axi_port`, `eph_write_queue`,
@@ -79,31 +79,37 @@ Figures from the last runs of this revision. Targets are the requirements'; a mi
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Lossless capture at 2/3 record per cycle for 200,000 cycles with host reads, refresh and PHY updates | zero loss, exact order | no loss, order exact on seeds 1 to 5 | `make test` (seed 1), `make test-long` |
-| The same load for 20,000 cycles, seeds 1 to 5 | zero loss, reads within 1,024 cycles | no loss; latency maxima 692, 861, 714, 809 and 802 cycles | `make test` |
-| Host read latency under the zero-loss load, 200,000 cycles | at most 1,024 cycles, histogram printed | seeds 1 and 4: 986 and 969 cycles; **missed** on seeds 2, 3 and 5: 1,191, 1,046 and 1,042 | `make test`, `make test-long` |
-| PHY update requested during the REFsb of capture's index, skew 512, reads waiting | no loss, reads within 1,024 cycles | no loss, 917 cycles (update_on_capture_refresh) | `make test` |
+| The same load for 20,000 cycles, seeds 1 to 5 | zero loss, reads within 1,024 cycles | no loss; latency maxima 676, 698, 718, 692 and 588 cycles | `make test` |
+| Host read latency under the zero-loss load, 200,000 cycles | at most 1,024 cycles, histogram printed | seeds 1, 2 and 3: 746, 894 and 888 cycles; **missed** on seeds 4 and 5: 1,069 and 1,045 | `make test`, `make test-long` |
+| PHY update requested during the REFsb of capture's index, skew 512, reads waiting | no loss, reads within 1,024 cycles | no loss, 927 cycles (update_on_capture_refresh) | `make test` |
 | Data-bus utilization on capture alone, 100,000 DRAM clocks, refresh included | at least 85% | 100.0% (utilization) | `make test` |
 | Isolated read hit, RD slot to first read enable | 40 DRAM clocks | 40 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Worked example of the reference documents | RD A, RD C, then B with D's ACT first | as required (worked_example, scheduler testbench) | `make test` |
-| Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met, 54 ps to spare by the layout estimate, 258,824 cells | `make synth` |
-| Each unit laid out alone, slow and fast corners | no negative slack, no router DRC, all nets routed | all routed with 0 DRC; scheduler setup +64 ps; **missed**: `eph_ingress` hold -1.6 ps at the fast corner (merger, trace buffer, AXI port, power and data path laid out on the revision before) | `make pnr` |
-| Routed unit netlists against the RTL | equal | all equal | `make pnr` (`equiv-routed`) |
+| Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met, 46 ps to spare by the layout estimate, 259,132 cells | `make synth` |
+| Each unit laid out alone, slow and fast corners | no negative slack, no router DRC, all nets routed | all twelve met: worst setup +23.3 ps (`eph_init_seq`, slow corner), worst hold +7.6 ps (`eph_ingress`, fast corner), 0 DRC, 0 unrouted | `make pnr` |
+| Routed unit netlists against the RTL | equal | all twelve equal | `make pnr` (`equiv-routed`) |
+| Synthesized netlists against the RTL | equal | `eph_dmc` and all twelve units equal | `make equiv` |
+| Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | reset check and register_smoke, worked_example, full_capture pass | `make gate` |
 | Power-down and self-refresh exit, host read from AR to first data | 55 and 238 cycles (reset timing set) | 39 and 217 cycles (pd_entry_exit, sr_entry_exit) | `make test` |
-| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | 98.3% lines, 97.8% branches, 238 of 245 bins hit, 7 waived with reasons | `make coverage` |
+| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | 98.3% lines, 98.0% branches, 238 of 245 bins hit, 7 waived with reasons | `make coverage` |
 
-Other runs: `make formal` passes in 171 s on three cores, with the merger's bounded proof (order, no
-loss or duplication, depth 13, 12 with flush), the timing engine's unbounded proof at two bank
+Other runs: `make formal` passes in 126 s on eight cores, with the merger's bounded proof (order,
+no loss or duplication, depth 13, 12 with flush), the timing engine's unbounded proof at two bank
 groups of two banks (per-bank legality, readiness, power spacings and the flush, at look-ahead 3
-and 4) and the mode machine's unbounded proof (read-phase, Prep and capture-protection bounds, no
-two switches without a column command); `make formal-deep` adds the merger at depth 14 (13 with
-flush) and the timing engine with all 32 banks. The protocol models pass (`make model`: ordering
-967,312 states, pipeline 1,249,860 states) on the rules before the arbitration rework. The
-top-level list in `make test` has 55 runs, of which refresh_meets_due_read and
-refresh_limit_midburst are listed as known failures. The gate-level check (`make gate`) passed on
-the revision before the arbitration merge and was not rerun (`tools/README.rst`). No release is
-tagged. The mutant results and every open item are in
-`doc/known_issues.rst`.
+and 4) and the mode machine's unbounded proof with free inputs (read-phase, Prep, capture and
+urgent bounds, no two switches within the idle limit without a column command); `make formal-deep`
+adds the merger at depth 14 (13 with flush) and the timing engine with all 32 banks. In `make
+model` the ordering model passes (967,312 states) and the pipeline model of the Write, Prep and
+Read machine stops on a lost record at its reduced FIFO headroom (listed). The top-level list in
+`make test` has 61 runs and no known failure. `make test-4state` passes its twelve tests. The
+mutant results and every open item are in `doc/known_issues.rst`.
+
+Release 1.0 is tagged `v1.0`. `make check`, `make pnr`, `make equiv`, `make gate` and `make
+test-4state` passed on trees whose RTL, testbench, constraints and make files are those of the tag;
+the commits between them and the tag change only documents. The release carries the misses listed
+in `doc/known_issues.rst`, the host read limit on two of the five long zero-loss seeds among them,
+and no known data corruption or hang.
 
 The simulator is Verilator 5.052. The in-house tools for synthesis, layout, four-state simulation
 and equivalence are named only in `tools/`.
