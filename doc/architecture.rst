@@ -1818,22 +1818,22 @@ IRQ_ENABLE gain ECC_UNCORRECTABLE [6], ECC_CORRECTED [7] and FILL_DONE [8].
      - WO
      - 0
      - clear the correctable log [0], the uncorrectable log [1]
-   * - 0x0A8
+   * - 0x0AC
      - SCRUB_BASE
      - staging
      - 0
      - burst address [26:0]
-   * - 0x0AC
+   * - 0x0B0
      - SCRUB_SIZE
      - staging
      - 0
      - size in bursts [26:0]
-   * - 0x0B0
+   * - 0x0B4
      - SCRUB_INTERVAL
      - staging
      - 1024
      - cycles between line starts [23:0]
-   * - 0x0B4
+   * - 0x0B8
      - SCRUB_WAIT
      - staging
      - 2048

@@ -16,6 +16,8 @@ package eph_pkg;
     int unsigned init_depth;
     int unsigned tag_width;
     int unsigned age_width;
+    int unsigned ecc;
+    int unsigned rmw_max;
   } eph_cfg_t;
 
   localparam eph_cfg_t EphCfgDefault = '{
@@ -32,8 +34,27 @@ package eph_pkg;
     axi_max_writes: 16,
     init_depth: 64,
     tag_width: 8,
-    age_width: 12
+    age_width: 12,
+    ecc: 0,
+    rmw_max: 4
   };
+
+  function automatic eph_cfg_t eph_cfg_with_ecc(input eph_cfg_t cfg);
+    eph_cfg_t ecc_cfg;
+    ecc_cfg = cfg;
+    ecc_cfg.ecc = 1;
+    return ecc_cfg;
+  endfunction
+
+  // the 40-bit build with sideband ECC
+  localparam eph_cfg_t EphCfgEcc = eph_cfg_with_ecc(EphCfgDefault);
+
+  // the build that eph_dmc takes by default
+`ifdef EPH_ECC_BUILD
+  localparam eph_cfg_t EphCfgBuild = EphCfgEcc;
+`else
+  localparam eph_cfg_t EphCfgBuild = EphCfgDefault;
+`endif
 
   // fixed geometry of one DDR5 x32 subchannel
   localparam int AddrWidth = 33;
@@ -62,6 +83,28 @@ package eph_pkg;
   localparam int DfiMaskWidth = 8;
   localparam int DfiAddrWidth = 18;
   localparam int BurstPhases = 8;
+  localparam int EccBeatBits = 40;
+  localparam int LineBeats = 16;
+
+  // each size function reads only a few fields of the configuration
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // read queue entries: host reads, then one per merge slot on the ECC build, the last for the scrub
+  function automatic int eph_rq_entries(input eph_cfg_t cfg);
+    return cfg.rq_depth + (cfg.ecc != 0 ? cfg.rmw_max + 1 : 0);
+  endfunction
+
+  // merge buffer slots, the last for the scrub
+  function automatic int eph_merge_slots(input eph_cfg_t cfg);
+    return cfg.rmw_max + 1;
+  endfunction
+
+  // bits of one DFI data phase, two beats
+  function automatic int eph_dfi_data_width(input eph_cfg_t cfg);
+    return cfg.ecc != 0 ? 2 * EccBeatBits : DfiDataWidth;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // records
   localparam logic [15:0] LossMarkerSource = 16'hffff;
@@ -219,19 +262,32 @@ package eph_pkg;
     fgr_mode: 1'b1
   };
 
-  // write queue insert, from capture or AXI
+  // write queue insert, from capture, AXI, the fill or the scrub write-back
   typedef struct packed {
     eph_burst_addr_t addr;
     logic [LineBits-1:0] data;
     logic [LineBytes-1:0] mask;
     logic capture;
+    logic writeback;
     logic [7:0] tag;
   } eph_wq_req_t;
 
-  // read chunk, from AXI
+  // who a read from DRAM is for; also the source field of the ECC logs
+  typedef enum logic [1:0] {
+    ReadHost  = 2'd0,
+    ReadRmw   = 2'd1,
+    ReadScrub = 2'd2
+  } eph_read_src_e;
+
+  // read insert: an AXI chunk, or on the ECC build a read-modify-write read or the scrub read.
+  // slot is the return slot of a host read and the merge slot otherwise.
   typedef struct packed {
     eph_burst_addr_t addr;
     logic [4:0] slot;
+    eph_read_src_e src;
+    logic blocked;
+    logic [5:0] blocker;
+    logic [LineBeats-1:0] covered;
   } eph_rq_req_t;
 
   // last beat of a write left the DFI
@@ -284,6 +340,50 @@ package eph_pkg;
     logic row_miss;
     logic row_conflict;
   } eph_sched_evt_t;
+
+  // ECC settings; the scrub range, interval and wait are staged and applied by LOAD_TIMING
+  typedef struct packed {
+    logic check_enable;
+    logic scrub_enable;
+    logic [15:0] ce_threshold;
+    eph_burst_addr_t scrub_base;
+    logic [BurstAddrWidth-1:0] scrub_size;
+    logic [23:0] scrub_interval;
+    logic [15:0] scrub_wait;
+  } eph_ecc_cfg_t;
+
+  // error injection into one beat of the next write sent
+  typedef struct packed {
+    logic armed;
+    logic [3:0] beat;
+    logic [7:0] check;
+    logic [31:0] data;
+  } eph_ecc_inject_t;
+
+  // codewords found in one decode cycle, with the first of each kind for the logs
+  typedef struct packed {
+    logic [3:0] ce_count;
+    logic [3:0] ue_count;
+    logic ce_valid;
+    eph_burst_addr_t ce_addr;
+    logic [3:0] ce_beat;
+    logic [7:0] ce_syndrome;
+    eph_read_src_e ce_src;
+    logic ue_valid;
+    eph_burst_addr_t ue_addr;
+    logic [3:0] ue_beat;
+    logic [7:0] ue_syndrome;
+    eph_read_src_e ue_src;
+    logic ue_poisoned;
+  } eph_ecc_event_t;
+
+  // a decoded line into a merge slot
+  typedef struct packed {
+    logic [2:0] slot;
+    logic [LineBits-1:0] data;
+    logic [LineBeats-1:0] uncorrectable;
+    logic [LineBeats-1:0] correctable;
+  } eph_merge_fill_t;
 
   function automatic logic [BankBits-1:0] eph_bank_id(input logic [BankGroupBits-1:0] bg,
                                                        input logic [BankIndexBits-1:0] bank);

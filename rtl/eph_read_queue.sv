@@ -69,7 +69,10 @@ module eph_read_queue
 
   // registered insert stage
   logic stage_valid;
+  // the source, blocker and covered fields matter on the ECC build only
+  /* verilator lint_off UNUSEDSIGNAL */
   rq_req_t stage_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic stage_go;
   logic queue_full;
   logic forward_full;

@@ -93,7 +93,10 @@ module eph_write_queue
   logic take_cap;
   logic take_axi;
   logic insert_valid;
+  // the write-back flag matters on the ECC build only
+  /* verilator lint_off UNUSEDSIGNAL */
   wq_req_t insert_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [IndexWidth-1:0] insert_index;
   logic [Depth-1:0] insert_select;
   eph_dram_addr_t insert_dram;

@@ -35,7 +35,9 @@ module merger_formal
       axi_max_writes: 2,
       init_depth: 4,
       tag_width: 2,
-      age_width: 4
+      age_width: 4,
+      ecc: 0,
+      rmw_max: 4
   };
 
   typedef logic [TsWidth-1:0] ts_t;

@@ -47,7 +47,9 @@ module eph_sched_mode_formal
       axi_max_writes: 2,
       init_depth: 4,
       tag_width: 2,
-      age_width: 4
+      age_width: 4,
+      ecc: 0,
+      rmw_max: 4
   };
 
   logic rst_n;
