@@ -84,10 +84,12 @@ module eph_dmc
   localparam int Streams = CFG.num_streams;
   localparam int TsWidth = CFG.ts_width;
   localparam int WqDepth = CFG.wq_depth;
-  localparam int RqDepth = CFG.rq_depth;
   localparam int WqIndexWidth = $clog2(CFG.wq_depth);
-  localparam int RqIndexWidth = $clog2(CFG.rq_depth);
+  localparam int RqIndexWidth = $clog2(eph_rq_entries(CFG));
   localparam int SlotWidth = $clog2(CFG.ret_depth);
+  localparam int RqEntries = eph_rq_entries(CFG);
+  localparam int RqEntryWidth = $clog2(RqEntries);
+  localparam int MergeSlots = eph_merge_slots(CFG);
 
   logic rst_n_sync;
 
@@ -163,15 +165,15 @@ module eph_dmc
   logic [WqDepth-1:0] wq_capture;
   logic [WqDepth-1:0][CFG.tag_width-1:0] wq_tag;
   logic [WqIndexWidth:0] wq_count;
-  logic [RqDepth-1:0] rq_pending;
-  logic [RqDepth-1:0] rq_blocked;
-  eph_dram_addr_t [RqDepth-1:0] rq_addr;
-  logic [RqDepth-1:0] rq_row_hit;
-  logic [RqDepth-1:0][RqDepth-1:0] rq_older;
-  logic [RqDepth-1:0] rq_urgent;
-  logic [RqDepth-1:0] rq_due;
-  logic [RqDepth-1:0][CFG.age_width-1:0] rq_age;
-  logic [RqDepth-1:0][SlotWidth-1:0] rq_slot;
+  logic [RqEntries-1:0] rq_pending;
+  logic [RqEntries-1:0] rq_blocked;
+  eph_dram_addr_t [RqEntries-1:0] rq_addr;
+  logic [RqEntries-1:0] rq_row_hit;
+  logic [RqEntries-1:0][RqEntries-1:0] rq_older;
+  logic [RqEntries-1:0] rq_urgent;
+  logic [RqEntries-1:0] rq_due;
+  logic [RqEntries-1:0][CFG.age_width-1:0] rq_age;
+  logic [RqEntries-1:0][SlotWidth-1:0] rq_slot;
   logic [RqIndexWidth:0] rq_count;
   logic lookup_valid;
   eph_burst_addr_t lookup_addr;
@@ -192,6 +194,55 @@ module eph_dmc
   logic [LineBytes-1:0] wdb_read_mask;
   logic wr_done_valid;
   wr_done_t wr_done;
+
+  // ECC build
+  eph_ecc_cfg_t ecc_cfg;
+  eph_ecc_inject_t inject;
+  logic inject_sent;
+  eph_ecc_event_t ecc_event;
+  logic scrub_restart;
+  logic cmd_fill;
+  logic check_enable;
+  logic [1:0] ret_read_error;
+  eph_burst_addr_t [RqEntries-1:0] rq_burst;
+  logic [RqEntries-1:0][LineBeats-1:0] rq_covered;
+  logic rmw_valid;
+  rq_req_t rmw_req;
+  logic rmw_ready;
+  logic rmw_issue;
+  logic wb_valid;
+  wq_req_t wb_req;
+  logic wb_ready;
+  logic insert_event_valid;
+  eph_burst_addr_t insert_event_addr;
+  logic [MergeSlots-1:0] merge_filled;
+  logic [MergeSlots-1:0] wq_merge_release;
+  logic [MergeSlots-1:0] merge_release;
+  logic [WqDepth-1:0] wq_merge;
+  logic [WqDepth-1:0][2:0] wq_merge_slot;
+  logic [WqDepth-1:0] wq_writeback;
+  logic scrub_valid;
+  eph_burst_addr_t scrub_addr;
+  logic scrub_ready;
+  logic scrub_lookup_valid;
+  logic scrub_skip;
+  logic scrub_result_valid;
+  logic scrub_correctable;
+  logic scrub_uncorrectable;
+  logic scrub_release;
+  logic scrub_due;
+  logic scrub_busy;
+  eph_burst_addr_t scrub_pos;
+  logic scrub_pass;
+  logic fill_valid;
+  wq_req_t fill_req;
+  logic fill_ready;
+  logic fill_busy;
+  logic fill_done;
+  logic writes_busy;
+  logic cap_port_valid;
+  wq_req_t cap_port_req;
+  logic cap_port_ready;
 
   // scheduling
   logic col_issue_valid;
@@ -320,6 +371,18 @@ module eph_dmc
       .pd_entry_event(pd_entry_event),
       .sr_entry_event(sr_entry_event),
       .update_busy(update_busy),
+      .ecc_cfg(ecc_cfg),
+      .scrub_restart(scrub_restart),
+      .cmd_fill(cmd_fill),
+      .inject(inject),
+      .inject_sent(inject_sent),
+      .ecc_event(ecc_event),
+      .scrub_busy(scrub_busy),
+      .scrub_pos(scrub_pos),
+      .scrub_pass(scrub_pass),
+      .fill_busy(fill_busy),
+      .fill_done(fill_done),
+      .rmw_issue(rmw_issue),
       .irq(irq)
   );
 
@@ -445,6 +508,7 @@ module eph_dmc
       .ret_read_en(ret_read_en),
       .ret_read_slot(ret_read_slot),
       .ret_read_data(ret_read_data),
+      .ret_read_error(ret_read_error),
       .latency_valid(latency_valid),
       .latency_cycles(latency_cycles),
       .idle(axi_idle)
@@ -460,12 +524,26 @@ module eph_dmc
       .rst_n(rst_n_sync),
       .hash(hash),
       .policy(policy),
-      .cap_valid(capture_wq_valid),
-      .cap_req(capture_wq_req),
-      .cap_ready(capture_wq_ready),
+      .cap_valid(cap_port_valid),
+      .cap_req(cap_port_req),
+      .cap_ready(cap_port_ready),
       .axi_valid(axi_wq_valid),
       .axi_req(axi_wq_req),
       .axi_ready(axi_wq_ready),
+      .wb_valid(wb_valid),
+      .wb_req(wb_req),
+      .wb_ready(wb_ready),
+      .insert_event_valid(insert_event_valid),
+      .insert_event_addr(insert_event_addr),
+      .rmw_valid(rmw_valid),
+      .rmw_req(rmw_req),
+      .rmw_ready(rmw_ready),
+      .rmw_issue(rmw_issue),
+      .merge_filled(merge_filled),
+      .merge_release(wq_merge_release),
+      .ent_merge(wq_merge),
+      .ent_merge_slot(wq_merge_slot),
+      .ent_writeback(wq_writeback),
       .bank_open(bank_open),
       .bank_row(bank_row),
       .bank_evt_valid(bank_evt_valid),
@@ -512,6 +590,14 @@ module eph_dmc
       .rq_valid(rq_valid),
       .rq_req(rq_req),
       .rq_ready(rq_ready),
+      .rmw_valid(rmw_valid),
+      .rmw_req(rmw_req),
+      .rmw_ready(rmw_ready),
+      .scrub_valid(scrub_valid),
+      .scrub_addr(scrub_addr),
+      .scrub_ready(scrub_ready),
+      .scrub_lookup_valid(scrub_lookup_valid),
+      .scrub_skip(scrub_skip),
       .lookup_valid(lookup_valid),
       .lookup_addr(lookup_addr),
       .lookup_hit(lookup_hit),
@@ -535,6 +621,8 @@ module eph_dmc
       .ent_due(rq_due),
       .ent_age(rq_age),
       .ent_slot(rq_slot),
+      .ent_burst(rq_burst),
+      .ent_covered(rq_covered),
       .count(rq_count),
       .col_issue_valid(col_issue_valid),
       .col_issue(col_issue)
@@ -602,6 +690,9 @@ module eph_dmc
       .own_room_phase(own_room_phase),
       .own_room_idle(own_room_idle),
       .read_waiting(read_waiting),
+      .scrub_due(scrub_due),
+      .capture_next_index(capture_next_index),
+      .wq_writeback(wq_writeback),
       .dfi_cmd(sched_cmd),
       .evt(sched_evt)
   );
@@ -659,6 +750,7 @@ module eph_dmc
       .data_quiet(data_quiet),
       .update_busy(update_busy),
       .ctrl_due(ctrl_due),
+      .scrub_busy(scrub_busy),
       .refresh_owed(refresh_owed),
       .refresh_settled(refresh_settled),
       .refresh_at_limit(refresh_at_limit),
@@ -729,6 +821,19 @@ module eph_dmc
       .wq_capture(wq_capture),
       .wq_tag(wq_tag),
       .rq_slot(rq_slot),
+      .rq_burst(rq_burst),
+      .rq_covered(rq_covered),
+      .check_enable(check_enable),
+      .wq_merge(wq_merge),
+      .wq_merge_slot(wq_merge_slot),
+      .merge_filled(merge_filled),
+      .merge_release(merge_release),
+      .inject(inject),
+      .inject_sent(inject_sent),
+      .scrub_result_valid(scrub_result_valid),
+      .scrub_correctable(scrub_correctable),
+      .scrub_uncorrectable(scrub_uncorrectable),
+      .ecc_event(ecc_event),
       .wdb_read_en(wdb_read_en),
       .wdb_read_dfi(wdb_read_dfi),
       .wdb_read_entry(wdb_read_entry),
@@ -752,8 +857,90 @@ module eph_dmc
       .ret_read_en(ret_read_en),
       .ret_read_slot(ret_read_slot),
       .ret_read_data(ret_read_data),
+      .ret_read_error(ret_read_error),
       .quiet(data_quiet)
   );
+
+  assign check_enable = ecc_cfg.check_enable;
+  assign merge_release = wq_merge_release | (MergeSlots'(scrub_release) << (MergeSlots - 1));
+
+  // capture's insert port, lent to the fill while capture is disarmed
+  assign cap_port_valid = capture_wq_valid || fill_valid;
+  assign cap_port_req = capture_wq_valid ? capture_wq_req : fill_req;
+  assign capture_wq_ready = cap_port_ready;
+  assign fill_ready = cap_port_ready && !capture_wq_valid;
+
+  // scrub and fill
+  if (CFG.ecc != 0) begin : g_scrub
+    eph_scrub #(
+        .CFG(CFG),
+        .wq_req_t(wq_req_t)
+    ) u_scrub (
+        .clk(clk),
+        .rst_n(rst_n_sync),
+        .ecc_cfg(ecc_cfg),
+        .restart(scrub_restart),
+        .init_done(init_done),
+        .init_busy(init_busy),
+        .fill_busy(fill_busy),
+        .power_active(power_active),
+        .scrub_valid(scrub_valid),
+        .scrub_addr(scrub_addr),
+        .scrub_ready(scrub_ready),
+        .scrub_lookup_valid(scrub_lookup_valid),
+        .scrub_skip(scrub_skip),
+        .result_valid(scrub_result_valid),
+        .result_correctable(scrub_correctable),
+        .result_uncorrectable(scrub_uncorrectable),
+        .wb_valid(wb_valid),
+        .wb_req(wb_req),
+        .wb_ready(wb_ready),
+        .insert_event_valid(insert_event_valid),
+        .insert_event_addr(insert_event_addr),
+        .wb_released(wq_merge_release[MergeSlots-1]),
+        .slot_release(scrub_release),
+        .scrub_due(scrub_due),
+        .busy(scrub_busy),
+        .pos(scrub_pos),
+        .pass(scrub_pass)
+    );
+
+    eph_fill #(
+        .CFG(CFG),
+        .wq_req_t(wq_req_t)
+    ) u_fill (
+        .clk(clk),
+        .rst_n(rst_n_sync),
+        .start(cmd_fill),
+        .ecc_cfg(ecc_cfg),
+        .policy(policy),
+        .read_waiting(read_waiting),
+        .wq_count(wq_count),
+        .writes_busy(writes_busy),
+        .fill_valid(fill_valid),
+        .fill_req(fill_req),
+        .fill_ready(fill_ready),
+        .busy(fill_busy),
+        .done(fill_done)
+    );
+  end else begin : g_no_scrub
+    assign scrub_valid = 1'b0;
+    assign scrub_addr = '0;
+    assign wb_valid = 1'b0;
+    assign wb_req = '0;
+    assign scrub_release = 1'b0;
+    assign scrub_due = 1'b0;
+    assign scrub_busy = 1'b0;
+    assign scrub_pos = '0;
+    assign scrub_pass = 1'b0;
+    assign fill_valid = 1'b0;
+    assign fill_req = '0;
+    assign fill_busy = 1'b0;
+    assign fill_done = 1'b0;
+  end
+
+  // a write is queued or on its way to the DFI
+  assign writes_busy = !arm_ok || (wq_count != '0) || !data_quiet;
 
   // DFI command output; the init player owns the bus while it runs
   always_comb begin
