@@ -1,7 +1,12 @@
 rtl/eph_pkg.sv
++incdir+rtl
+rtl/eph_ecc_pkg.sv
 rtl/common/eph_reset_sync.sv
 rtl/common/eph_fifo.sv
 rtl/common/eph_ram_1r1w.sv
+rtl/common/eph_stage.sv
+rtl/eph_ecc_encode.sv
+rtl/eph_ecc_decode.sv
 rtl/eph_ingress_fifo.sv
 rtl/eph_ingress_lane.sv
 rtl/eph_ingress.sv

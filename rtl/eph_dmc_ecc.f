@@ -1,0 +1,2 @@
++define+EPH_ECC_BUILD
+-f rtl/eph_dmc.f
