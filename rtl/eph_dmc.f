@@ -17,6 +17,7 @@ rtl/eph_addr_map.sv
 rtl/eph_age_matrix.sv
 rtl/eph_insert_row_hit.sv
 rtl/eph_queue_status.sv
+rtl/eph_rmw_track.sv
 rtl/eph_write_queue.sv
 rtl/eph_read_queue.sv
 rtl/eph_slot_place.sv

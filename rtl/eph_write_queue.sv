@@ -3,6 +3,7 @@ module eph_write_queue
 #(
     parameter eph_cfg_t CFG = EphCfgDefault,
     parameter type wq_req_t = eph_wq_req_t,
+    parameter type rq_req_t = eph_rq_req_t,
     parameter type wr_done_t = eph_wr_done_t
 ) (
     input logic clk,
@@ -20,6 +21,14 @@ module eph_write_queue
     input  logic    axi_valid,
     input  wq_req_t axi_req,
     output logic    axi_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the write-back exists on the ECC build only
+    input  logic    wb_valid,
+    input  wq_req_t wb_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic    wb_ready,
+    output logic insert_event_valid,
+    output eph_burst_addr_t insert_event_addr,
 
     // bank state
     input logic [NumBanks-1:0] bank_open,
@@ -39,6 +48,10 @@ module eph_write_queue
     output logic [CFG.wq_depth-1:0][CFG.tag_width-1:0] ent_tag,
     output logic [$clog2(CFG.wq_depth):0] count,
     output logic [BanksPerGroup-1:0] capture_index_busy,
+    output logic [CFG.wq_depth-1:0] ent_merge,
+    output logic [CFG.wq_depth-1:0][$clog2(eph_merge_slots(CFG))-1:0] ent_merge_slot,
+    output logic [CFG.wq_depth-1:0] ent_writeback,
+    output logic rmw_issue,
     input logic col_issue_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // the slot matters to the data path only
@@ -55,6 +68,16 @@ module eph_write_queue
     input logic [$clog2(CFG.wq_depth)-1:0] pin_entry,
     input logic unpin_valid,
     input logic [$clog2(CFG.wq_depth)-1:0] unpin_entry,
+
+    // read-modify-write reads to the read queue, and the merge buffer
+    output logic rmw_valid,
+    output rq_req_t rmw_req,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the merge buffer exists on the ECC build only
+    input logic rmw_ready,
+    input logic [eph_merge_slots(CFG)-1:0] merge_filled,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [eph_merge_slots(CFG)-1:0] merge_release,
 
     // write data buffer read port
     input logic wdb_read_en,
@@ -75,6 +98,11 @@ module eph_write_queue
   localparam int TagWidth = CFG.tag_width;
   localparam int PinWidth = $clog2(CFG.ret_depth + 1);
   localparam int BufferWidth = LineBytes + LineBits;
+  localparam bit Ecc = CFG.ecc != 0;
+  localparam int RmwMax = CFG.rmw_max;
+  localparam int MergeSlots = eph_merge_slots(CFG);
+  localparam int SlotWidth = $clog2(MergeSlots);
+  localparam int ScrubSlot = RmwMax;
 
   // entry state
   logic [Depth-1:0] occupied;
@@ -90,9 +118,13 @@ module eph_write_queue
   // insert arbitration
   logic prefer_axi;
   logic queue_full;
+  logic axi_hold;
+  logic axi_waiting;
   logic take_cap;
   logic take_axi;
+  logic take_wb;
   logic insert_valid;
+  wq_req_t other_req;
   // the write-back flag matters on the ECC build only
   /* verilator lint_off UNUSEDSIGNAL */
   wq_req_t insert_req;
@@ -102,6 +134,9 @@ module eph_write_queue
   eph_dram_addr_t insert_dram;
   logic [Depth-1:0] insert_match;
   logic [IndexWidth-1:0] insert_ahead;
+
+  // merge entries wait for their line in the merge buffer
+  logic [Depth-1:0] merge_wait;
 
   // per-cycle events
   logic write_issue;
@@ -122,12 +157,14 @@ module eph_write_queue
   logic [Depth-1:0] write_due;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cap_ready = !queue_full && !(axi_valid && prefer_axi);
-  assign axi_ready = !queue_full && !(cap_valid && !prefer_axi);
+  // an AXI chunk held at insert does not count as waiting
+  assign axi_waiting = axi_valid && !axi_hold;
+  assign cap_ready = !queue_full && !(axi_waiting && prefer_axi);
+  assign axi_ready = !queue_full && !axi_hold && !(cap_valid && !prefer_axi);
   assign take_cap = cap_valid && cap_ready;
   assign take_axi = axi_valid && axi_ready;
-  assign insert_valid = take_cap || take_axi;
-  assign insert_req = take_axi ? axi_req : cap_req;
+  assign insert_valid = take_cap || take_axi || take_wb;
+  assign insert_req = take_axi ? axi_req : other_req;
 
   eph_addr_map u_addr_map (
       .addr(insert_req.addr),
@@ -197,7 +234,8 @@ module eph_write_queue
     for (int i = 0; i < Depth; i++) begin
       insert_match[i] = occupied[i] && !issued[i] && tail[i] && !issue_now[i] &&
           (burst_addr[i] == insert_req.addr);
-      lookup_match[i] = occupied[i] && !issued[i] && tail[i] && (burst_addr[i] == lookup_addr);
+      lookup_match[i] = occupied[i] && !issued[i] && tail[i] && !ent_writeback[i] &&
+          (burst_addr[i] == lookup_addr);
     end
   end
 
@@ -230,7 +268,7 @@ module eph_write_queue
       pins <= '0;
       prefer_axi <= 1'b0;
     end else begin
-      if (insert_valid) begin
+      if (take_cap || take_axi) begin
         prefer_axi <= take_cap;
       end
 
@@ -275,7 +313,94 @@ module eph_write_queue
   end
 
   // a write held behind another is neither urgent nor old
-  assign ent_pending = occupied & ~issued & ~behind;
+  assign ent_pending = occupied & ~issued & ~behind & ~merge_wait;
+
+  // read-modify-writes and the scrub write-back
+  if (Ecc) begin : g_merge
+    logic axi_partial;
+    logic take_rmw;
+    logic insert_blocked;
+    logic [SlotWidth-1:0] alloc_slot;
+    logic [Depth-1:0] slot_filled;
+
+    // The write-back is taken only in a cycle in which capture does not wait, so cap_valid
+    // selects between the two ahead of the port pick.
+    assign wb_ready = !queue_full && !cap_valid && !axi_waiting;
+    assign take_wb = wb_valid && wb_ready;
+    assign take_rmw = take_axi && axi_partial;
+    assign other_req = cap_valid ? cap_req : wb_req;
+    assign insert_event_valid = insert_valid;
+    assign insert_event_addr = insert_req.addr;
+
+    // A queued write-back holds what a read of DRAM decodes to, so the read of a partial write is
+    // not blocked on it. The write itself still waits behind it.
+    assign insert_blocked = |(insert_match & ~ent_writeback);
+
+    eph_rmw_track #(
+        .CFG(CFG),
+        .rq_req_t(rq_req_t)
+    ) u_rmw_track (
+        .clk(clk),
+        .rst_n(rst_n),
+        .axi_addr(axi_req.addr),
+        .axi_mask(axi_req.mask),
+        .axi_partial(axi_partial),
+        .axi_hold(axi_hold),
+        .rmw_insert(take_rmw),
+        .writeback_insert(take_wb),
+        .insert_index(insert_index),
+        .insert_blocked(insert_blocked),
+        .insert_ahead(insert_ahead),
+        .alloc_slot(alloc_slot),
+        .rmw_valid(rmw_valid),
+        .rmw_req(rmw_req),
+        .rmw_ready(rmw_ready),
+        .write_issue(write_issue),
+        .issue_entry(issue_entry),
+        .drain_valid(drain_valid),
+        .drain_entry(drain_entry),
+        .merge_release(merge_release),
+        .rmw_issue(rmw_issue)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ent_merge <= '0;
+        ent_merge_slot <= '0;
+        ent_writeback <= '0;
+      end else begin
+        for (int i = 0; i < Depth; i++) begin
+          if (insert_valid && insert_select[i]) begin
+            ent_merge[i] <= take_rmw || take_wb;
+            ent_merge_slot[i] <= take_wb ? SlotWidth'(ScrubSlot) : alloc_slot;
+            ent_writeback[i] <= take_wb;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < Depth; i++) begin
+        slot_filled[i] = merge_filled[ent_merge_slot[i]];
+        merge_wait[i]  = ent_merge[i] && !slot_filled[i];
+      end
+    end
+  end else begin : g_no_merge
+    assign axi_hold = 1'b0;
+    assign wb_ready = 1'b0;
+    assign take_wb = 1'b0;
+    assign other_req = cap_req;
+    assign insert_event_valid = 1'b0;
+    assign insert_event_addr = '0;
+    assign rmw_valid = 1'b0;
+    assign rmw_req = '0;
+    assign merge_release = '0;
+    assign rmw_issue = 1'b0;
+    assign ent_merge = '0;
+    assign ent_merge_slot = '0;
+    assign ent_writeback = '0;
+    assign merge_wait = '0;
+  end
 
   // bank indices with a capture write still to issue
   assign capture_queued = occupied & ~issued & ent_capture;
@@ -417,6 +542,66 @@ module eph_write_queue
       (capture_queued != '0) |=> capture_index_busy != '0);
   eph_wq_count_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count <= ($clog2(Depth) + 1)'(Depth));
+
+  // merge entries
+  if (Ecc) begin : g_merge_checks
+    logic [Depth-1:0] rmw_live;
+    logic [Depth-1:0] writeback_live;
+    logic [MergeSlots-1:0][Depth-1:0] slot_live;
+    logic [MergeSlots-1:0] slot_shared;
+    logic [MergeSlots-1:0] release_expected;
+    int rmw_count;
+
+    assign rmw_live = occupied & ent_merge & ~ent_writeback;
+    assign rmw_count = $countones(rmw_live);
+    assign writeback_live = occupied & ent_writeback;
+
+    always_comb begin
+      for (int k = 0; k < MergeSlots; k++) begin
+        for (int i = 0; i < Depth; i++) begin
+          slot_live[k][i] = occupied[i] && ent_merge[i] && (ent_merge_slot[i] == SlotWidth'(k));
+        end
+        slot_shared[k] = !$onehot0(slot_live[k]);
+        release_expected[k] = |(slot_live[k] & free_now);
+      end
+    end
+
+    eph_wq_rmw_max :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rmw_count <= RmwMax);
+    eph_wq_merge_pending_filled :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        (ent_pending & ent_merge & ~g_merge.slot_filled) == '0);
+    eph_wq_merge_issue_filled :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        (write_issue && ent_merge[issue_entry]) |-> merge_filled[ent_merge_slot[issue_entry]]);
+    eph_wq_merge_slot_unique :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_shared == '0);
+    eph_wq_merge_slot_kind :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        slot_live[ScrubSlot] == writeback_live);
+    eph_wq_merge_release_free :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) merge_release == release_expected);
+    eph_wq_merge_not_pinned :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pin_valid |-> !ent_merge[pin_entry]);
+    eph_wq_lookup_no_writeback :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        lookup_hit |-> !ent_writeback[lookup_entry]);
+    eph_wq_rmw_slot_empty :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        g_merge.take_rmw |-> !merge_filled[g_merge.alloc_slot]);
+    eph_wq_writeback_request :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        take_wb |-> (merge_filled[ScrubSlot] && wb_req.writeback && (wb_req.mask == '0)));
+    eph_wq_host_not_writeback :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        (take_cap || take_axi) |-> !insert_req.writeback);
+    eph_wq_writeback_alone :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        take_wb |-> !(cap_valid || axi_waiting || take_cap || take_axi));
+    eph_wq_axi_hold_line :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        take_axi |-> ((occupied & ~issued & ent_merge & ~ent_writeback & insert_match) == '0));
+  end
 `endif
 
 endmodule
