@@ -2,7 +2,9 @@ module eph_queue_status
   import eph_pkg::*;
 #(
     parameter int unsigned Depth = 64,
-    parameter int unsigned AgeWidth = 12
+    parameter int unsigned AgeWidth = 12,
+    // the top entries are filled by their owner through occupied, never by the insert pick
+    parameter int unsigned Reserved = 0
 ) (
     input logic clk,
     // assertions use the reset in disable iff, which lint counts as a synchronous use
@@ -44,21 +46,26 @@ module eph_queue_status
 );
 
   localparam int IndexWidth = $clog2(Depth);
+  localparam int PickDepth = Depth - Reserved;
 
+  logic [PickDepth-1:0] pick_occupied;
+  logic [PickDepth-1:0] pick_select;
   logic [Depth-1:0] insert_here;
   logic [Depth-1:0] evt_match;
   logic [Depth-1:0] evt_row_hit;
   logic insert_row_hit;
 
-  assign full = &occupied;
+  assign pick_occupied = occupied[PickDepth-1:0];
+  assign full = &pick_occupied;
 
   // lowest free entry, one-hot for the entry enables and encoded for the RAM and age matrix
-  assign insert_select = ~occupied & (occupied + 1'b1);
+  assign pick_select = ~pick_occupied & (pick_occupied + 1'b1);
+  assign insert_select = Depth'(pick_select);
 
   always_comb begin
     insert_index = '0;
-    for (int i = Depth - 1; i >= 0; i--) begin
-      if (!occupied[i]) begin
+    for (int i = PickDepth - 1; i >= 0; i--) begin
+      if (!pick_occupied[i]) begin
         insert_index = i[IndexWidth-1:0];
       end
     end
@@ -90,7 +97,8 @@ module eph_queue_status
       age <= '0;
     end else begin
       for (int i = 0; i < Depth; i++) begin
-        if (insert_here[i]) begin
+        if (insert_here[i] || (i >= PickDepth && !occupied[i])) begin
+          // a free reserved entry tracks the insert port, so it is ready in the cycle its owner fills it
           row_hit[i] <= insert_row_hit;
           age[i] <= '0;
         end else begin
@@ -145,19 +153,29 @@ module eph_queue_status
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !full |-> (insert_select == (Depth'(1) << insert_index)));
   eph_status_capture_old :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      ##1 (capture_old & $past(capture_due)) == $past(capture_due));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ##1 (capture_old & $past(
+      capture_due
+  )) == $past(
+      capture_due
+  ));
   eph_status_waiting_occupied :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (waiting & ~occupied) == '0);
   eph_status_flags_waiting :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      ((urgent | capture_old | due) & ~$past(waiting)) == '0);
+      ((urgent | capture_old | due) & ~$past(
+      waiting
+  )) == '0);
   eph_status_insert_age :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      insert_valid |=> (age[$past(insert_index)] == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) insert_valid |=> (age[$past(
+      insert_index
+  )] == '0));
   eph_status_insert_row_hit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      insert_valid |=> (row_hit[$past(insert_index)] == $past(insert_row_hit)));
+      insert_valid |=> (row_hit[$past(
+      insert_index
+  )] == $past(
+      insert_row_hit
+  )));
 `endif
 
 endmodule
