@@ -17,6 +17,18 @@ module eph_read_queue
     input  rq_req_t rq_req,
     output logic    rq_ready,
 
+    // read-modify-write reads from the write queue
+    input  logic    rmw_valid,
+    input  rq_req_t rmw_req,
+    output logic    rmw_ready,
+
+    // scrub lookup and read
+    input logic scrub_valid,
+    input eph_burst_addr_t scrub_addr,
+    output logic scrub_ready,
+    output logic scrub_lookup_valid,
+    output logic scrub_skip,
+
     // forwarding lookup in the write queue
     output logic lookup_valid,
     output eph_burst_addr_t lookup_addr,
@@ -36,15 +48,17 @@ module eph_read_queue
     input eph_bank_evt_t bank_evt,
 
     // entries to the scheduler and data path
-    output logic [CFG.rq_depth-1:0] ent_pending,
-    output logic [CFG.rq_depth-1:0] ent_blocked,
-    output eph_dram_addr_t [CFG.rq_depth-1:0] ent_addr,
-    output logic [CFG.rq_depth-1:0] ent_row_hit,
-    output logic [CFG.rq_depth-1:0][CFG.rq_depth-1:0] ent_older,
-    output logic [CFG.rq_depth-1:0] ent_urgent,
-    output logic [CFG.rq_depth-1:0] ent_due,
-    output logic [CFG.rq_depth-1:0][CFG.age_width-1:0] ent_age,
-    output logic [CFG.rq_depth-1:0][$clog2(CFG.ret_depth)-1:0] ent_slot,
+    output logic [eph_rq_entries(CFG)-1:0] ent_pending,
+    output logic [eph_rq_entries(CFG)-1:0] ent_blocked,
+    output eph_dram_addr_t [eph_rq_entries(CFG)-1:0] ent_addr,
+    output logic [eph_rq_entries(CFG)-1:0] ent_row_hit,
+    output logic [eph_rq_entries(CFG)-1:0][eph_rq_entries(CFG)-1:0] ent_older,
+    output logic [eph_rq_entries(CFG)-1:0] ent_urgent,
+    output logic [eph_rq_entries(CFG)-1:0] ent_due,
+    output logic [eph_rq_entries(CFG)-1:0][CFG.age_width-1:0] ent_age,
+    output logic [eph_rq_entries(CFG)-1:0][$clog2(CFG.ret_depth)-1:0] ent_slot,
+    output eph_burst_addr_t [eph_rq_entries(CFG)-1:0] ent_burst,
+    output logic [eph_rq_entries(CFG)-1:0][LineBeats-1:0] ent_covered,
     output logic [$clog2(CFG.rq_depth):0] count,
     input logic col_issue_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -53,8 +67,13 @@ module eph_read_queue
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int Depth = CFG.rq_depth;
+  localparam bit Ecc = CFG.ecc != 0;
+  localparam int Depth = eph_rq_entries(CFG);
+  localparam int HostDepth = CFG.rq_depth;
+  localparam int Reserved = Depth - HostDepth;
+  localparam int ScrubIndex = Depth - 1;
   localparam int IndexWidth = $clog2(Depth);
+  localparam int CountWidth = $clog2(HostDepth) + 1;
   localparam int WqIndexWidth = $clog2(CFG.wq_depth);
   localparam int SlotWidth = $clog2(CFG.ret_depth);
   localparam int ForwardDepth = 4;
@@ -66,14 +85,20 @@ module eph_read_queue
   logic [Depth-1:0] read_capture_old;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Depth-1:0][WqIndexWidth-1:0] blocker;
+  logic [HostDepth-1:0][SlotWidth-1:0] host_slot;
 
-  // registered insert stage
+  // registered insert stage, a host read or on the ECC build the scrub lookup
   logic stage_valid;
+  logic stage_scrub;
   // the source, blocker and covered fields matter on the ECC build only
   /* verilator lint_off UNUSEDSIGNAL */
   rq_req_t stage_req;
   /* verilator lint_on UNUSEDSIGNAL */
   logic stage_go;
+  logic host_go;
+  logic rmw_go;
+  logic scrub_go;
+  logic scrub_insert;
   logic queue_full;
   logic forward_full;
   logic forward;
@@ -81,8 +106,21 @@ module eph_read_queue
   logic insert_blocked;
   logic [IndexWidth-1:0] insert_index;
   logic [Depth-1:0] insert_select;
+  eph_burst_addr_t request_addr;
   eph_dram_addr_t request_dram;
   eph_dram_addr_t insert_dram;
+
+  // inserts from every source, one per cycle
+  logic entry_insert_valid;
+  logic [IndexWidth-1:0] entry_insert_index;
+  logic [Depth-1:0] entry_insert;
+  logic entry_blocked;
+  logic [WqIndexWidth-1:0] entry_blocker;
+  eph_dram_addr_t entry_dram;
+  eph_dram_addr_t status_dram;
+  logic counted_insert;
+  logic counted_issue;
+  logic [Depth-1:0] counted;
 
   // forwarding requests
   eph_fwd_req_t forward_push;
@@ -98,14 +136,17 @@ module eph_read_queue
   logic [IndexWidth-1:0] read_entry;
   logic [Depth-1:0] free_now;
   logic [Depth-1:0] unblock_now;
+  logic [Depth-1:0] status_due;
+  logic [Depth-1:0] status_urgent;
 
   // both resources are required, so ready never waits on the lookup
-  assign stage_go   = stage_valid && !queue_full && !forward_full;
-  assign rq_ready   = !stage_valid || stage_go;
+  assign host_go  = stage_valid && !stage_scrub && !queue_full && !forward_full;
+  assign stage_go = host_go || scrub_go;
+  assign rq_ready = !stage_valid || stage_go;
 
   // the hash is applied ahead of the stage register, to keep it off the insert path
   eph_addr_map u_addr_map (
-      .addr(rq_req.addr),
+      .addr(request_addr),
       .hash(hash),
       .dram_addr(request_dram)
   );
@@ -116,9 +157,15 @@ module eph_read_queue
       stage_req   <= '0;
       insert_dram <= '0;
     end else if (rq_ready) begin
-      stage_valid <= rq_valid;
+      stage_valid <= rq_valid || scrub_ready;
       if (rq_valid) begin
         stage_req   <= rq_req;
+        insert_dram <= request_dram;
+      end else if (scrub_ready) begin
+        stage_req <= '0;
+        stage_req.addr <= scrub_addr;
+        stage_req.slot <= $bits(stage_req.slot)'(CFG.rmw_max);
+        stage_req.src <= ReadScrub;
         insert_dram <= request_dram;
       end
     end
@@ -137,10 +184,10 @@ module eph_read_queue
   // a full line is copied from the write data buffer; a partial write blocks
   // the read until its WR issues, which may be this very cycle
   assign forward = lookup_hit && lookup_full;
-  assign insert_valid = stage_go && !forward;
+  assign insert_valid = host_go && !forward;
   assign insert_blocked = lookup_hit && !lookup_full &&
       !(write_issue && (col_issue.entry[WqIndexWidth-1:0] == lookup_entry));
-  assign pin_valid = stage_go && forward;
+  assign pin_valid = host_go && forward;
   assign pin_entry = lookup_entry;
 
   always_comb begin
@@ -167,10 +214,11 @@ module eph_read_queue
 
   assign fwd_valid = !forward_empty;
 
-  // insert pick, ages and row hits
+  // insert pick over the host entries, ages and row hits
   eph_queue_status #(
       .Depth(Depth),
-      .AgeWidth(CFG.age_width)
+      .AgeWidth(CFG.age_width),
+      .Reserved(Reserved)
   ) u_status (
       .clk(clk),
       .rst_n(rst_n),
@@ -183,17 +231,183 @@ module eph_read_queue
       .insert_select(insert_select),
       .full(queue_full),
       .insert_valid(insert_valid),
-      .insert_addr(insert_dram),
+      .insert_addr(status_dram),
       .bank_open(bank_open),
       .bank_row(bank_row),
       .bank_evt_valid(bank_evt_valid),
       .bank_evt(bank_evt),
       .row_hit(ent_row_hit),
-      .urgent(ent_urgent),
+      .urgent(status_urgent),
       .capture_old(read_capture_old),
-      .due(ent_due),
+      .due(status_due),
       .age(ent_age)
   );
+
+  if (Ecc) begin : g_ecc
+    localparam int MergeIndexWidth = $clog2(CFG.rmw_max);
+
+    logic rmw_stage_valid;
+    // the blocked flag is kept apart, and the source is known
+    /* verilator lint_off UNUSEDSIGNAL */
+    rq_req_t rmw_stage_req;
+    /* verilator lint_on UNUSEDSIGNAL */
+    eph_dram_addr_t rmw_request_dram;
+    eph_dram_addr_t rmw_stage_dram;
+    logic rmw_stage_blocked;
+    logic rmw_unblock;
+    logic rmw_take_unblock;
+    logic [CFG.rmw_max-1:0][LineBeats-1:0] rmw_covered;
+    eph_burst_addr_t [Depth-1:0] burst;
+
+    // a waiting scrub lookup never holds back a host read behind it
+    assign scrub_ready  = rq_ready && !rq_valid && scrub_valid;
+    assign request_addr = rq_valid ? rq_req.addr : scrub_addr;
+
+    // Read-modify-write reads have their own stage, so a host read held by a
+    // full queue never holds one back. Host reads may be blocked on the very
+    // write that waits for this read.
+    eph_addr_map u_rmw_addr_map (
+        .addr(rmw_req.addr),
+        .hash(hash),
+        .dram_addr(rmw_request_dram)
+    );
+
+    assign rmw_go = rmw_stage_valid && !host_go;
+    assign rmw_ready = !rmw_stage_valid || rmw_go;
+    assign rmw_unblock = write_issue &&
+        (col_issue.entry[WqIndexWidth-1:0] == WqIndexWidth'(rmw_stage_req.blocker));
+    assign rmw_take_unblock = write_issue &&
+        (col_issue.entry[WqIndexWidth-1:0] == WqIndexWidth'(rmw_req.blocker));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rmw_stage_valid <= 1'b0;
+        rmw_stage_req <= '0;
+        rmw_stage_dram <= '0;
+        rmw_stage_blocked <= 1'b0;
+      end else if (rmw_ready) begin
+        rmw_stage_valid <= rmw_valid;
+        if (rmw_valid) begin
+          rmw_stage_req <= rmw_req;
+          rmw_stage_dram <= rmw_request_dram;
+          rmw_stage_blocked <= rmw_req.blocked && !rmw_take_unblock;
+        end
+      end else if (rmw_unblock) begin
+        rmw_stage_blocked <= 1'b0;
+      end
+    end
+
+    // the scrub lookup goes in a cycle no host read or read-modify-write takes
+    assign scrub_go = stage_valid && stage_scrub && !rmw_stage_valid;
+    assign scrub_insert = scrub_go && !lookup_hit;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_scrub <= 1'b0;
+        scrub_lookup_valid <= 1'b0;
+        scrub_skip <= 1'b0;
+      end else begin
+        if (rq_ready) begin
+          stage_scrub <= !rq_valid && scrub_valid;
+        end
+        scrub_lookup_valid <= scrub_go;
+        scrub_skip <= scrub_go && lookup_hit;
+      end
+    end
+
+    // insert port, in the order host read, read-modify-write, scrub
+    always_comb begin
+      entry_insert = '0;
+      entry_insert_index = insert_index;
+      entry_blocked = insert_blocked;
+      entry_blocker = lookup_entry;
+      entry_dram = insert_dram;
+      if (insert_valid) begin
+        entry_insert = insert_select;
+      end else if (rmw_go) begin
+        entry_insert_index = IndexWidth'(HostDepth) + IndexWidth'(rmw_stage_req.slot);
+        entry_insert = Depth'(1) << entry_insert_index;
+        entry_blocked = rmw_stage_blocked && !rmw_unblock;
+        entry_blocker = WqIndexWidth'(rmw_stage_req.blocker);
+        entry_dram = rmw_stage_dram;
+      end else if (scrub_insert) begin
+        entry_insert_index = IndexWidth'(ScrubIndex);
+        entry_insert = Depth'(1) << ScrubIndex;
+        entry_blocked = 1'b0;
+      end
+    end
+
+    assign entry_insert_valid = insert_valid || rmw_go || scrub_insert;
+    assign status_dram = rmw_go ? rmw_stage_dram : insert_dram;
+
+    // burst addresses for the logs, and covered codewords of the read-modify-writes
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        burst <= '0;
+        rmw_covered <= '0;
+      end else begin
+        for (int i = 0; i < Depth; i++) begin
+          if (entry_insert[i]) begin
+            burst[i] <= rmw_go ? rmw_stage_req.addr : stage_req.addr;
+          end
+        end
+        if (rmw_go) begin
+          rmw_covered[MergeIndexWidth'(rmw_stage_req.slot)] <= rmw_stage_req.covered;
+        end
+      end
+    end
+
+    assign ent_burst   = burst;
+    assign ent_covered = {{LineBeats{1'b0}}, rmw_covered, {HostDepth{{LineBeats{1'b0}}}}};
+
+    // reserved entries return their merge slot
+    always_comb begin
+      ent_slot[HostDepth-1:0] = host_slot;
+      for (int k = 0; k < Reserved; k++) begin
+        ent_slot[HostDepth+k] = SlotWidth'(k);
+      end
+    end
+
+    // the scrub read is neither due by batch_time nor urgent, and is not counted
+    assign ent_due = status_due & ~(Depth'(1) << ScrubIndex);
+    assign ent_urgent = status_urgent & ~(Depth'(1) << ScrubIndex);
+    assign counted = ~(Depth'(1) << ScrubIndex);
+    assign counted_insert = insert_valid || rmw_go;
+    assign counted_issue = read_issue && (read_entry != IndexWidth'(ScrubIndex));
+
+  end else begin : g_plain
+    assign scrub_ready = 1'b0;
+    assign scrub_go = 1'b0;
+    assign scrub_insert = 1'b0;
+    assign rmw_go = 1'b0;
+    assign stage_scrub = 1'b0;
+    assign scrub_lookup_valid = 1'b0;
+    assign scrub_skip = 1'b0;
+    assign rmw_ready = 1'b0;
+    assign request_addr = rq_req.addr;
+
+    assign entry_insert = insert_valid ? insert_select : '0;
+    assign entry_insert_index = insert_index;
+    assign entry_insert_valid = insert_valid;
+    assign entry_blocked = insert_blocked;
+    assign entry_blocker = lookup_entry;
+    assign entry_dram = insert_dram;
+    assign status_dram = insert_dram;
+
+    assign ent_burst = '0;
+    assign ent_covered = '0;
+    assign ent_slot = host_slot;
+    assign ent_due = status_due;
+    assign ent_urgent = status_urgent;
+    assign counted = '1;
+    assign counted_insert = insert_valid;
+    assign counted_issue = read_issue;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_ecc_inputs;
+    assign unused_ecc_inputs = ^{rmw_valid, rmw_req, scrub_valid, scrub_addr};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
@@ -209,7 +423,7 @@ module eph_read_queue
       ent_blocked <= '0;
       blocker <= '0;
       ent_addr <= '0;
-      ent_slot <= '0;
+      host_slot <= '0;
     end else begin
       for (int i = 0; i < Depth; i++) begin
         if (unblock_now[i]) begin
@@ -220,12 +434,17 @@ module eph_read_queue
           occupied[i] <= 1'b0;
         end
 
-        if (insert_valid && insert_select[i]) begin
+        if (entry_insert[i]) begin
           occupied[i] <= 1'b1;
-          ent_blocked[i] <= insert_blocked;
-          blocker[i] <= lookup_entry;
-          ent_addr[i] <= insert_dram;
-          ent_slot[i] <= SlotWidth'(stage_req.slot);
+          ent_blocked[i] <= entry_blocked;
+          blocker[i] <= entry_blocker;
+          ent_addr[i] <= entry_dram;
+        end
+      end
+
+      for (int i = 0; i < HostDepth; i++) begin
+        if (entry_insert[i]) begin
+          host_slot[i] <= SlotWidth'(stage_req.slot);
         end
       end
     end
@@ -238,7 +457,7 @@ module eph_read_queue
     if (!rst_n) begin
       count <= '0;
     end else begin
-      count <= count + (IndexWidth + 1)'(insert_valid) - (IndexWidth + 1)'(read_issue);
+      count <= count + CountWidth'(counted_insert) - CountWidth'(counted_issue);
     end
   end
 
@@ -247,8 +466,8 @@ module eph_read_queue
   ) u_age_matrix (
       .clk(clk),
       .rst_n(rst_n),
-      .insert_valid(insert_valid),
-      .insert_index(insert_index),
+      .insert_valid(entry_insert_valid),
+      .insert_index(entry_insert_index),
       .occupied(occupied),
       .free(free_now),
       .older(ent_older)
@@ -263,7 +482,9 @@ module eph_read_queue
   eph_rq_no_insert_when_full :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) insert_valid |-> !queue_full);
   eph_rq_one_insert :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(insert_valid && pin_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
+      {insert_valid, pin_valid, rmw_go, scrub_insert}
+  ));
   eph_rq_insert_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) insert_valid |-> !occupied[insert_index]);
   eph_rq_issue_pending :
@@ -282,7 +503,49 @@ module eph_read_queue
   eph_rq_blocked_occupied :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (ent_blocked & ~occupied) == '0);
   eph_rq_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count <= (IndexWidth + 1)'(Depth));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count <= CountWidth'(Depth));
+  eph_rq_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(count) == $countones(
+      occupied & counted
+  ));
+
+  if (Ecc) begin : g_ecc_check
+    eph_rq_rmw_slot_range :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        rmw_valid |-> (32'(rmw_req.slot) < CFG.rmw_max));
+    eph_rq_rmw_source :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        rmw_valid |-> (rmw_req.src == ReadRmw));
+    eph_rq_rmw_entry_free :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        rmw_go |-> !occupied[entry_insert_index]);
+    eph_rq_scrub_entry_free :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        scrub_insert |-> !occupied[ScrubIndex]);
+    eph_rq_rmw_stable :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        (rmw_valid && !rmw_ready) |=> (rmw_valid && $stable(
+        rmw_req.addr
+    ) && $stable(
+        rmw_req.slot
+    ) && $stable(
+        rmw_req.covered
+    )));
+    eph_rq_scrub_stable :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        (scrub_valid && !scrub_ready) |=> (scrub_valid && $stable(
+        scrub_addr
+    )));
+    eph_rq_host_in_host_entry :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        insert_valid |-> (32'(entry_insert_index) < HostDepth));
+    eph_rq_rmw_in_rmw_entry :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        rmw_go |-> ((32'(entry_insert_index) >= HostDepth) &&
+                    (32'(entry_insert_index) < ScrubIndex)));
+    eph_rq_scrub_never_blocked :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !ent_blocked[ScrubIndex]);
+  end
 `endif
 
 endmodule
