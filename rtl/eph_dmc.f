@@ -1,5 +1,5 @@
-rtl/eph_pkg.sv
 +incdir+rtl
+rtl/eph_pkg.sv
 rtl/eph_ecc_pkg.sv
 rtl/common/eph_reset_sync.sv
 rtl/common/eph_fifo.sv
@@ -44,6 +44,7 @@ rtl/eph_power.sv
 rtl/eph_phy_update.sv
 rtl/eph_init_seq.sv
 rtl/eph_write_data_path.sv
+rtl/eph_read_ecc_event.sv
 rtl/eph_read_data_path.sv
 rtl/eph_data_path.sv
 rtl/eph_settings.sv
