@@ -16,6 +16,12 @@ module eph_counters
     input logic pd_entry_event,
     input logic sr_entry_event,
 
+    // ECC build events
+    input logic [3:0] ecc_ce_count,
+    input logic [3:0] ecc_ue_count,
+    input logic scrub_pass,
+    input logic rmw_issue,
+
     // counts
     output logic [CFG.num_streams-1:0][31:0] loss_stream,
     output logic [31:0] loss_total,
@@ -28,7 +34,11 @@ module eph_counters
     output logic [63:0] latency_sum,
     output logic [31:0] latency_max,
     output logic [31:0] pd_entries,
-    output logic [31:0] sr_entries
+    output logic [31:0] sr_entries,
+    output logic [31:0] ecc_corrected,
+    output logic [31:0] ecc_uncorrectable,
+    output logic [31:0] scrub_passes,
+    output logic [31:0] rmw_count
 );
 
   localparam int Streams = CFG.num_streams;
@@ -174,6 +184,59 @@ module eph_counters
 
   assign latency_sum = {latency_sum_hi + 32'(latency_carry), latency_sum_lo};
 
+  // ECC counts
+  if (CFG.ecc != 0) begin : g_ecc
+    logic [3:0] ce_q;
+    logic [3:0] ue_q;
+    logic pass_q;
+    logic rmw_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ce_q   <= '0;
+        ue_q   <= '0;
+        pass_q <= 1'b0;
+        rmw_q  <= 1'b0;
+      end else if (clear) begin
+        ce_q   <= '0;
+        ue_q   <= '0;
+        pass_q <= 1'b0;
+        rmw_q  <= 1'b0;
+      end else begin
+        ce_q   <= ecc_ce_count;
+        ue_q   <= ecc_ue_count;
+        pass_q <= scrub_pass;
+        rmw_q  <= rmw_issue;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ecc_corrected <= '0;
+        ecc_uncorrectable <= '0;
+        scrub_passes <= '0;
+        rmw_count <= '0;
+      end else if (clear) begin
+        ecc_corrected <= '0;
+        ecc_uncorrectable <= '0;
+        scrub_passes <= '0;
+        rmw_count <= '0;
+      end else begin
+        ecc_corrected <= saturating_add(ecc_corrected, 16'(ce_q));
+        ecc_uncorrectable <= saturating_add(ecc_uncorrectable, 16'(ue_q));
+        scrub_passes <= saturating_add(scrub_passes, 16'(pass_q));
+        rmw_count <= saturating_add(rmw_count, 16'(rmw_q));
+      end
+    end
+  end else begin : g_no_ecc
+    logic unused_ecc;
+    assign unused_ecc = ^{ecc_ce_count, ecc_ue_count, scrub_pass, rmw_issue};
+    assign ecc_corrected = '0;
+    assign ecc_uncorrectable = '0;
+    assign scrub_passes = '0;
+    assign rmw_count = '0;
+  end
+
 `ifndef SYNTHESIS
   // assertions wait for the first reset, because a random start can break them before it
   bit reset_seen;
@@ -187,6 +250,21 @@ module eph_counters
       (loss_total != '1) |-> (loss_total >= loss_stream[0]));
   eph_counters_max_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) latency_max <= 32'hffff);
+  // an ECC count never wraps, so it stays at its maximum until a clear
+  eph_counters_ecc_saturate :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !clear |=>
+      (ecc_corrected >= $past(
+      ecc_corrected
+  )) && (ecc_uncorrectable >= $past(
+      ecc_uncorrectable
+  )) && (scrub_passes >= $past(
+      scrub_passes
+  )) && (rmw_count >= $past(
+      rmw_count
+  )));
+  eph_counters_ecc_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) clear |=>
+      (ecc_corrected == '0) && (ecc_uncorrectable == '0) && (scrub_passes == '0) && (rmw_count == '0));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -42,5 +42,6 @@ rtl/eph_read_data_path.sv
 rtl/eph_data_path.sv
 rtl/eph_settings.sv
 rtl/eph_counters.sv
+rtl/eph_ecc_regs.sv
 rtl/eph_regs.sv
 rtl/eph_dmc.sv

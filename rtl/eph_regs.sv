@@ -65,11 +65,28 @@ module eph_regs
     input logic sr_entry_event,
     input logic update_busy,
 
+    // ECC build
+    output eph_ecc_cfg_t ecc_cfg,
+    output logic scrub_restart,
+    output logic cmd_fill,
+    output eph_ecc_inject_t inject,
+    input logic inject_sent,
+    input eph_ecc_event_t ecc_event,
+    input logic scrub_busy,
+    input eph_burst_addr_t scrub_pos,
+    input logic scrub_pass,
+    input logic fill_busy,
+    input logic fill_done,
+    input logic rmw_issue,
+    input logic writes_busy,
+
     output logic irq
 );
 
   localparam int Streams = CFG.num_streams;
-  localparam int IrqBits = 6;
+  localparam bit Ecc = CFG.ecc != 0;
+  localparam int IrqBits = Ecc ? 9 : 6;
+  localparam int CmdBits = Ecc ? 6 : 5;
 
   // register offsets
   localparam logic [11:0] RegId = 12'h000;
@@ -110,6 +127,7 @@ module eph_regs
   localparam int CmdArm = 2;
   localparam int CmdDisarm = 3;
   localparam int CmdForceTrigger = 4;
+  localparam int CmdFill = 5;
 
   // refusal codes
   typedef enum logic [3:0] {
@@ -133,6 +151,7 @@ module eph_regs
   localparam int IrqOrderError = 3;
   localparam int IrqInitDone = 4;
   localparam int IrqUpdateTimeout = 5;
+  localparam int IrqEccFirst = 6;
 
   logic access;
   logic write_access;
@@ -141,6 +160,8 @@ module eph_regs
   logic [31:0] read_data;
   logic idle_or_done;
   logic settings_locked;
+  logic writes_state;
+  logic fill_running;
 
   logic [31:0] staging_read_data;
   logic [3:0] load_error;
@@ -154,12 +175,16 @@ module eph_regs
   logic table_refsb;
   logic loss_stream_hit;
   logic [$clog2(Streams)-1:0] loss_stream_index;
+  logic ecc_hit;
+  logic ecc_read_only;
+  logic [31:0] ecc_read_data;
 
   logic cmd_write;
   logic cmd_one_hot;
   error_e cmd_refusal;
   logic cmd_accept;
   logic load_accept;
+  logic fill_accept;
   logic staging_write;
   logic write_refused;
 
@@ -167,6 +192,7 @@ module eph_regs
   logic [IrqBits-1:0] irq_status;
   logic [IrqBits-1:0] irq_enable;
   logic [IrqBits-1:0] irq_set;
+  logic [2:0] ecc_irq_set;
   logic init_busy_q;
   logic trigger_seen;
 
@@ -191,6 +217,16 @@ module eph_regs
   logic [31:0] latency_max;
   logic [31:0] pd_entries;
   logic [31:0] sr_entries;
+  logic [31:0] ecc_corrected;
+  logic [31:0] ecc_uncorrectable;
+  logic [31:0] scrub_passes;
+  logic [31:0] rmw_count;
+
+  // applied scrub settings
+  eph_burst_addr_t scrub_base;
+  logic [BurstAddrWidth-1:0] scrub_size;
+  logic [23:0] scrub_interval;
+  logic [15:0] scrub_wait;
 
   // APB phases
   assign access = psel && penable;
@@ -203,6 +239,10 @@ module eph_regs
 
   assign idle_or_done = (capture_state == CapIdle) || (capture_state == CapDone);
   assign settings_locked = !idle_or_done || init_busy;
+
+  // On the ECC build WRITES_BUSY also covers fill writes, scrub write-backs and host writes.
+  assign writes_state = !arm_ok || (Ecc && writes_busy);
+  assign fill_running = Ecc && (cmd_fill || fill_busy);
 
   // address decode
   assign addr_table = (paddr[11:10] == 2'b01) && (paddr[1:0] == 2'b00) &&
@@ -223,6 +263,9 @@ module eph_regs
       read_value = staging_read_data;
     end else if (loss_stream_hit) begin
       read_value = loss_stream[loss_stream_index];
+    end else if (ecc_hit) begin
+      addr_read_only = ecc_read_only;
+      read_value = ecc_read_data;
     end else begin
       unique case (paddr)
         RegId: read_value = IdValue;
@@ -234,7 +277,7 @@ module eph_regs
           read_value[5] = timing_loaded;
           read_value[6] = loss_seen;
           read_value[7] = order_seen;
-          read_value[8] = !arm_ok;
+          read_value[8] = writes_state;
           read_value[9] = phy_ready;
           read_value[10] = trigger_seen;
           read_value[12:11] = power_state;
@@ -288,20 +331,20 @@ module eph_regs
 
   // command decode and refusal
   assign cmd_write = write_access && (paddr == RegCmd);
-  assign cmd_one_hot = (pwdata[31:5] == '0) && $onehot(pwdata[4:0]);
+  assign cmd_one_hot = (pwdata[31:CmdBits] == '0) && $onehot(pwdata[CmdBits-1:0]);
 
   always_comb begin
     cmd_refusal = ErrNone;
     if (!cmd_one_hot) begin
       cmd_refusal = ErrCommand;
     end else if (pwdata[CmdLoadTiming]) begin
-      if (settings_locked || !arm_ok) begin
+      if (settings_locked || writes_state || fill_running) begin
         cmd_refusal = ErrLocked;
       end else begin
         cmd_refusal = error_e'(load_error);
       end
     end else if (pwdata[CmdRunInit]) begin
-      if (!idle_or_done || init_busy || update_busy) begin
+      if (!idle_or_done || init_busy || update_busy || fill_running) begin
         cmd_refusal = ErrLocked;
       end else if (!timing_loaded) begin
         cmd_refusal = ErrNoTiming;
@@ -315,7 +358,7 @@ module eph_regs
         cmd_refusal = ErrNoTiming;
       end else if (!init_done) begin
         cmd_refusal = ErrNoInit;
-      end else if (init_busy || !arm_ok) begin
+      end else if (init_busy || !arm_ok || fill_running) begin
         cmd_refusal = ErrLocked;
       end else if (arm_too_large) begin
         cmd_refusal = ErrArmSize;
@@ -324,13 +367,22 @@ module eph_regs
       if ((capture_state != CapArmed) && (capture_state != CapTriggered)) begin
         cmd_refusal = ErrNotArmed;
       end
-    end else if (capture_state != CapArmed) begin
-      cmd_refusal = ErrNotArmed;
+    end else if (pwdata[CmdForceTrigger]) begin
+      if (capture_state != CapArmed) begin
+        cmd_refusal = ErrNotArmed;
+      end
+    end else if (Ecc) begin
+      if (!idle_or_done || !init_done || init_busy || writes_state || fill_running) begin
+        cmd_refusal = ErrLocked;
+      end else if (scrub_size == '0) begin
+        cmd_refusal = ErrBuffer;
+      end
     end
   end
 
   assign cmd_accept = cmd_write && (cmd_refusal == ErrNone);
   assign load_accept = cmd_accept && pwdata[CmdLoadTiming];
+  assign fill_accept = cmd_accept && pwdata[CmdFill];
   assign staging_write = write_access && addr_staging && !settings_locked;
   // a played REFsb would fall outside the refresh unit's rounds, so the table refuses it
   assign table_refsb = addr_table && (paddr[3:2] == 2'd0) && (pwdata[3:0] == 4'(CmdRefsb));
@@ -345,7 +397,9 @@ module eph_regs
   assign table_write_data = pwdata;
 
   // staging and applied set
-  eph_settings u_settings (
+  eph_settings #(
+      .CFG(CFG)
+  ) u_settings (
       .clk(clk),
       .rst_n(rst_n),
       .write_en(staging_write),
@@ -361,7 +415,11 @@ module eph_regs
       .buffer_cfg(buffer_cfg),
       .hash(hash),
       .timing_loaded(timing_loaded),
-      .init_length(init_length)
+      .init_length(init_length),
+      .scrub_base(scrub_base),
+      .scrub_size(scrub_size),
+      .scrub_interval(scrub_interval),
+      .scrub_wait(scrub_wait)
   );
 
   // command pulses, one cycle after the access
@@ -410,6 +468,7 @@ module eph_regs
     irq_set[IrqOrderError] = |order_error_event;
     irq_set[IrqInitDone] = init_busy_q && !init_busy;
     irq_set[IrqUpdateTimeout] = update_timeout_event;
+    irq_set = irq_set | IrqBits'(32'(ecc_irq_set) << IrqEccFirst);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -496,8 +555,81 @@ module eph_regs
       .latency_sum(latency_sum),
       .latency_max(latency_max),
       .pd_entries(pd_entries),
-      .sr_entries(sr_entries)
+      .sr_entries(sr_entries),
+      .ecc_ce_count(ecc_event.ce_count),
+      .ecc_ue_count(ecc_event.ue_count),
+      .scrub_pass(scrub_pass),
+      .rmw_issue(rmw_issue),
+      .ecc_corrected(ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .scrub_passes(scrub_passes),
+      .rmw_count(rmw_count)
   );
+
+  // ECC registers, error logs and their interrupt causes
+  if (Ecc) begin : g_ecc
+    eph_ecc_regs u_ecc_regs (
+        .clk(clk),
+        .rst_n(rst_n),
+        .write_en(write_access),
+        .addr(paddr),
+        .write_data(pwdata),
+        .read_data(ecc_read_data),
+        .hit(ecc_hit),
+        .read_only(ecc_read_only),
+        .load(load_accept),
+        .fill_accept(fill_accept),
+        .cmd_fill(cmd_fill),
+        .scrub_restart(scrub_restart),
+        .scrub_base(scrub_base),
+        .scrub_size(scrub_size),
+        .scrub_interval(scrub_interval),
+        .scrub_wait(scrub_wait),
+        .ecc_cfg(ecc_cfg),
+        .inject(inject),
+        .inject_sent(inject_sent),
+        .ecc_event(ecc_event),
+        .scrub_busy(scrub_busy),
+        .scrub_pos(scrub_pos),
+        .fill_busy(fill_busy),
+        .fill_done(fill_done),
+        .ecc_corrected(ecc_corrected),
+        .ecc_uncorrectable(ecc_uncorrectable),
+        .scrub_passes(scrub_passes),
+        .rmw_count(rmw_count),
+        .irq_uncorrectable(ecc_irq_set[0]),
+        .irq_corrected(ecc_irq_set[1]),
+        .irq_fill_done(ecc_irq_set[2])
+    );
+  end else begin : g_no_ecc
+    logic unused_ecc;
+    assign unused_ecc = ^{
+        inject_sent,
+        ecc_event,
+        scrub_busy,
+        scrub_pos,
+        fill_busy,
+        fill_done,
+        writes_busy,
+        fill_accept,
+        scrub_base,
+        scrub_size,
+        scrub_interval,
+        scrub_wait,
+        ecc_corrected,
+        ecc_uncorrectable,
+        scrub_passes,
+        rmw_count
+    };
+    assign ecc_read_data = '0;
+    assign ecc_hit = 1'b0;
+    assign ecc_read_only = 1'b1;
+    assign ecc_cfg = '0;
+    assign inject = '0;
+    assign scrub_restart = 1'b0;
+    assign cmd_fill = 1'b0;
+    assign ecc_irq_set = '0;
+  end
 
 `ifndef SYNTHESIS
   // assertions wait for the first reset, because a random start can break them before it
@@ -524,12 +656,16 @@ module eph_regs
   ));
   eph_regs_one_command :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
-      {cmd_run_init, cmd_arm, cmd_disarm, cmd_force_trigger}
+      {cmd_run_init, cmd_arm, cmd_disarm, cmd_force_trigger, cmd_fill}
   ));
   eph_regs_refused_no_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_write && (cmd_refusal != ErrNone) |=> !(cmd_run_init || cmd_arm || cmd_disarm ||
-      cmd_force_trigger));
+      cmd_force_trigger || cmd_fill));
+  eph_regs_no_command_in_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fill_running |-> !load_accept && !(cmd_accept && (pwdata[CmdArm] || pwdata[CmdRunInit] ||
+      pwdata[CmdFill])));
   eph_regs_no_init_in_update :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       update_busy && cmd_write && (pwdata == 32'(1 << CmdRunInit)) |-> cmd_refusal == ErrLocked);

@@ -1,6 +1,8 @@
 module eph_settings
   import eph_pkg::*;
-(
+#(
+    parameter eph_cfg_t CFG = EphCfgDefault
+) (
     input logic clk,
     input logic rst_n,
 
@@ -22,8 +24,16 @@ module eph_settings
     output eph_buffer_cfg_t buffer_cfg,
     output eph_hash_t hash,
     output logic timing_loaded,
-    output logic [6:0] init_length
+    output logic [6:0] init_length,
+
+    // applied scrub range and pacing, ECC build
+    output eph_burst_addr_t scrub_base,
+    output logic [BurstAddrWidth-1:0] scrub_size,
+    output logic [23:0] scrub_interval,
+    output logic [15:0] scrub_wait
 );
+
+  localparam bit Ecc = CFG.ecc != 0;
 
   localparam logic [11:0] RegTClCwl = 12'h040;
   localparam logic [11:0] RegTRasRc = 12'h044;
@@ -52,6 +62,11 @@ module eph_settings
   localparam logic [11:0] RegTPower = 12'h0a0;
   localparam logic [11:0] RegCaptureAge = 12'h0a4;
   localparam logic [11:0] RegAdmit = 12'h0a8;
+  localparam logic [11:0] RegScrubBase = 12'h0ac;
+  localparam logic [11:0] RegScrubSize = 12'h0b0;
+  localparam logic [11:0] RegScrubInterval = 12'h0b4;
+  localparam logic [11:0] RegScrubWait = 12'h0b8;
+  localparam logic [11:0] RegLastStaging = Ecc ? RegScrubWait : RegAdmit;
 
   // refusal codes of the register header
   localparam logic [3:0] ErrNone = 4'd0;
@@ -81,6 +96,20 @@ module eph_settings
   localparam eph_buffer_cfg_t BufferReset = '0;
   localparam eph_hash_t HashReset = '0;
 
+  typedef struct packed {
+    eph_burst_addr_t base;
+    logic [BurstAddrWidth-1:0] size;
+    logic [23:0] interval;
+    logic [15:0] wait_cycles;
+  } scrub_t;
+
+  localparam scrub_t ScrubReset = '{
+      base: '0,
+      size: '0,
+      interval: 24'd1024,
+      wait_cycles: 16'd2048
+  };
+
   // LOAD_TIMING checks, first failing group wins, reading only some fields
   /* verilator lint_off UNUSEDSIGNAL */
   // the data path fetches a write line three cycles ahead and queues 16 bursts in flight
@@ -89,14 +118,16 @@ module eph_settings
   localparam logic [7:0] MaxLatency = 8'd128;
 
   function automatic logic [3:0] check_staging(input eph_timing_t t, input eph_policy_t p,
-                                               input eph_buffer_cfg_t b);
+                                               input eph_buffer_cfg_t b, input scrub_t s);
     logic [8:0] ras_rp;
     logic [8:0] cl_10;
     logic [BurstAddrWidth:0] buffer_end;
+    logic [BurstAddrWidth:0] scrub_end;
     logic timing_bad;
     ras_rp = {1'b0, t.tras} + {1'b0, t.trp};
     cl_10 = {1'b0, t.tcl} + 9'd10;
     buffer_end = {1'b0, b.base} + {1'b0, b.size};
+    scrub_end = {1'b0, s.base} + {1'b0, s.size};
     timing_bad = ({1'b0, t.trc} < ras_rp) || (t.tras < t.trcd) || (t.tccd_l < t.tccd_s) ||
         (t.trrd_l < t.trrd_s) || (t.twtr_l < t.twtr_s) || (cl_10 <= {1'b0, t.tcwl}) ||
         (t.tcl == '0) || (t.tcwl == '0) || (t.trcd == '0) || (t.trp == '0) ||
@@ -112,19 +143,29 @@ module eph_settings
     if ((b.size == '0) || (buffer_end > {1'b1, {BurstAddrWidth{1'b0}}})) begin
       return ErrBuffer;
     end
+    if (Ecc && (scrub_end > {1'b1, {BurstAddrWidth{1'b0}}})) begin
+      return ErrBuffer;
+    end
     if ((p.wm_low >= p.wm_high) || (p.wm_high > 7'd64) || (p.batch_count == '0) ||
         (p.batch_min == '0) || (p.batch_min > 6'd32) || (p.read_headroom > 7'd64) || (p.batch_time >= 16'(p.age_cap)) ||
         (p.capture_age_cap == '0) || (p.capture_age_cap > p.age_cap) ||
         (p.refresh_limit < 4'd2) || (p.refresh_limit > 4'd8)) begin
       return ErrPolicy;
     end
+    if (Ecc && ((s.interval == '0) || (s.wait_cycles == '0))) begin
+      return ErrPolicy;
+    end
     return ErrNone;
   endfunction
 
-  // pre + 1 + post must fit in twice the size, in records
+  // Pre + 1 + post must fit in twice the size, in records. On the ECC build the zero half of
+  // the final line can cover the oldest record, so one record less fits.
   function automatic logic arm_size_exceeded(input eph_buffer_cfg_t b);
     logic [29:0] needed;
     needed = {2'b0, b.pre_count} + {2'b0, b.post_count} + 30'd1;
+    if (Ecc) begin
+      return needed >= {2'b0, b.size, 1'b0};
+    end
     return needed > {2'b0, b.size, 1'b0};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -133,8 +174,10 @@ module eph_settings
   eph_policy_t staged_policy;
   eph_buffer_cfg_t staged_buffer;
   eph_hash_t staged_hash;
+  scrub_t staged_scrub;
+  scrub_t scrub;
 
-  assign hit = (addr >= RegTClCwl) && (addr <= RegAdmit) && (addr[1:0] == 2'b00);
+  assign hit = (addr >= RegTClCwl) && (addr <= RegLastStaging) && (addr[1:0] == 2'b00);
 
   // read-back of the staging set
   always_comb begin
@@ -230,6 +273,18 @@ module eph_settings
       end
       RegAdmit: begin
         read_data = {17'd0, staged_policy.read_headroom, 2'd0, staged_policy.batch_min};
+      end
+      RegScrubBase: begin
+        if (Ecc) read_data = 32'(staged_scrub.base);
+      end
+      RegScrubSize: begin
+        if (Ecc) read_data = 32'(staged_scrub.size);
+      end
+      RegScrubInterval: begin
+        if (Ecc) read_data = 32'(staged_scrub.interval);
+      end
+      RegScrubWait: begin
+        if (Ecc) read_data = 32'(staged_scrub.wait_cycles);
       end
       default: ;
     endcase
@@ -331,10 +386,10 @@ module eph_settings
   // always current at a CMD access because every access has a setup cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_error <= check_staging(EphTimingDdr5_4800, PolicyReset, BufferReset);
+      load_error <= check_staging(EphTimingDdr5_4800, PolicyReset, BufferReset, ScrubReset);
       arm_too_large <= arm_size_exceeded(BufferReset);
     end else begin
-      load_error <= check_staging(staged_timing, staged_policy, staged_buffer);
+      load_error <= check_staging(staged_timing, staged_policy, staged_buffer, staged_scrub);
       arm_too_large <= arm_size_exceeded(buffer_cfg);
     end
   end
@@ -356,6 +411,39 @@ module eph_settings
     end
   end
 
+  // scrub staging and applied set
+  if (Ecc) begin : g_scrub
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        staged_scrub <= ScrubReset;
+      end else if (write_en) begin
+        unique case (addr)
+          RegScrubBase: staged_scrub.base <= write_data[BurstAddrWidth-1:0];
+          RegScrubSize: staged_scrub.size <= write_data[BurstAddrWidth-1:0];
+          RegScrubInterval: staged_scrub.interval <= write_data[23:0];
+          RegScrubWait: staged_scrub.wait_cycles <= write_data[15:0];
+          default: ;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scrub <= ScrubReset;
+      end else if (load) begin
+        scrub <= staged_scrub;
+      end
+    end
+  end else begin : g_no_scrub
+    assign staged_scrub = ScrubReset;
+    assign scrub = ScrubReset;
+  end
+
+  assign scrub_base = scrub.base;
+  assign scrub_size = scrub.size;
+  assign scrub_interval = scrub.interval;
+  assign scrub_wait = scrub.wait_cycles;
+
 `ifndef SYNTHESIS
   // assertions wait for the first reset, because a random start can break them before it
   bit reset_seen;
@@ -375,6 +463,8 @@ module eph_settings
       buffer_cfg
   ) && $stable(
       hash
+  ) && $stable(
+      scrub
   ));
   eph_settings_write_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_en |-> hit);
