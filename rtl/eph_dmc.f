@@ -9,6 +9,7 @@ rtl/eph_merge_node.sv
 rtl/eph_merger.sv
 rtl/eph_commit_tracker.sv
 rtl/eph_trace_buffer.sv
+rtl/eph_fill.sv
 rtl/eph_scrub.sv
 rtl/eph_axi_decode.sv
 rtl/eph_axi_read.sv

@@ -1,0 +1,161 @@
+module eph_fill
+  import eph_pkg::*;
+#(
+    parameter eph_cfg_t CFG = EphCfgDefault,
+    parameter type wq_req_t = eph_wq_req_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cmd_fill,
+    input eph_ecc_cfg_t ecc_cfg,
+    input eph_policy_t policy,
+
+    // writes through capture's insert port
+    output logic fill_valid,
+    output wq_req_t fill_req,
+    input logic fill_ready,
+
+    // queue state
+    input logic read_waiting,
+    input logic [$clog2(CFG.wq_depth):0] wq_count,
+    input logic writes_busy,
+
+    output logic fill_busy,
+    output logic fill_done
+);
+
+  if (CFG.ecc != 0) begin : g_fill
+    localparam int CountWidth = $clog2(CFG.wq_depth) + 1;
+    localparam int LimitWidth = $bits(policy.wm_read) + 1;
+    localparam int SettleCycles = 4;
+
+    eph_burst_addr_t fill_pos;
+    eph_burst_addr_t fill_left;
+    logic inserting;
+    logic draining;
+    logic [$clog2(SettleCycles+1)-1:0] settle_left;
+
+    logic take;
+    logic last_take;
+    logic room;
+
+    // only the range and the read watermark are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    eph_ecc_cfg_t cfg_unused;
+    eph_policy_t policy_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign cfg_unused = ecc_cfg;
+    assign policy_unused = policy;
+
+    assign take = fill_valid && fill_ready;
+    assign last_take = take && (fill_left == '0);
+
+    // The offer is raised a cycle ahead and held until taken, as on capture's port. One insert
+    // a cycle at most, so a queue one under the limit now is still under it at the offer.
+    assign room = !read_waiting ||
+        ((LimitWidth'(wq_count) + LimitWidth'(1)) < LimitWidth'(policy.wm_read));
+
+    // line walk
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_pos   <= '0;
+        fill_left  <= '0;
+        inserting  <= 1'b0;
+        fill_valid <= 1'b0;
+      end else if (cmd_fill) begin
+        fill_pos   <= ecc_cfg.scrub_base;
+        fill_left  <= ecc_cfg.scrub_size - 1'b1;
+        inserting  <= (ecc_cfg.scrub_size != '0);
+        fill_valid <= 1'b0;
+      end else begin
+        if (take) begin
+          fill_pos  <= fill_pos + 1'b1;
+          fill_left <= fill_left - 1'b1;
+        end
+        if (last_take) begin
+          inserting <= 1'b0;
+        end
+        if (!fill_valid || fill_ready) begin
+          fill_valid <= inserting && !last_take && room;
+        end
+      end
+    end
+
+    // The last write reaches writes_busy through registers, so the drain is judged only after a
+    // few cycles. The write cannot leave the DFI that soon.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_busy <= 1'b0;
+        draining <= 1'b0;
+        settle_left <= '0;
+        fill_done <= 1'b0;
+      end else begin
+        fill_done <= 1'b0;
+        if (cmd_fill) begin
+          fill_busy <= 1'b1;
+          draining  <= 1'b0;
+        end else if (last_take || (fill_busy && !inserting && !draining)) begin
+          draining <= 1'b1;
+          settle_left <= ($bits(settle_left))'(SettleCycles);
+        end else if (draining) begin
+          if (settle_left != '0) begin
+            settle_left <= settle_left - 1'b1;
+          end else if (!writes_busy) begin
+            draining  <= 1'b0;
+            fill_busy <= 1'b0;
+            fill_done <= 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      fill_req = '0;
+      fill_req.addr = fill_pos;
+      fill_req.mask = '1;
+    end
+
+`ifndef SYNTHESIS
+    // assertions wait for the first reset, because a random start can break them before it
+    bit reset_seen;
+    initial reset_seen = 1'b0;
+    always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+    eph_fill_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        fill_valid |-> (BurstAddrWidth'(fill_pos - ecc_cfg.scrub_base) < ecc_cfg.scrub_size));
+    eph_fill_left_matches :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        fill_valid |-> (fill_left == BurstAddrWidth'(ecc_cfg.scrub_size - 1'b1 -
+                                                      (fill_pos - ecc_cfg.scrub_base))));
+    eph_fill_held :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        (fill_valid && !fill_ready) |=> (fill_valid && $stable(
+        fill_req
+    )));
+    eph_fill_only_busy :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_valid |-> fill_busy);
+    eph_fill_full_zero_line :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        fill_valid |-> (&fill_req.mask && fill_req.data == '0 && !fill_req.capture &&
+                        !fill_req.writeback));
+    eph_fill_not_restarted :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cmd_fill |-> !fill_busy);
+    eph_fill_count_width :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        wq_count <= CountWidth'(CFG.wq_depth));
+`endif
+  end else begin : g_off
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic inputs_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign inputs_unused = ^{cmd_fill, ecc_cfg, policy, fill_ready, read_waiting, wq_count,
+                             writes_busy, clk, rst_n};
+
+    assign fill_valid = 1'b0;
+    assign fill_req = '0;
+    assign fill_busy = 1'b0;
+    assign fill_done = 1'b0;
+  end
+
+endmodule
