@@ -50,6 +50,7 @@ module eph_trace_buffer
   localparam int RecordBits = $bits(record_t);
   localparam int RecordBytes = RecordBits / 8;
   localparam int CountWidth = $bits(buffer_cfg.pre_count);
+  localparam bit Ecc = CFG.ecc != 0;
 
   // a record position is a burst address and the half within it
   typedef logic [BurstAddrWidth:0] pos_t;
@@ -268,6 +269,15 @@ module eph_trace_buffer
         out_burst <= fill_burst;
         out_mask  <= '1;
         out_end   <= {fill_next, 1'b0};
+      end else if (flush_half && Ecc) begin
+        // The ECC build never writes a masked line, so the odd half is written as zeros. After
+        // a wrap they land on the oldest record, which the oldest pointer then skips.
+        out_valid <= 1'b1;
+        out_half  <= 1'b1;
+        out_wrap  <= 1'b0;
+        out_burst <= fill_burst;
+        out_mask  <= '1;
+        out_end   <= {fill_next, 1'b0};
       end else if (flush_half) begin
         out_valid <= 1'b1;
         out_half  <= 1'b1;
@@ -392,6 +402,8 @@ module eph_trace_buffer
       (state_q != CapIdle) |-> (fill_burst - base_q) <= size_m1_q);
   eph_trace_done_drained :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (state_q == CapDone) |-> arm_ok);
+  eph_trace_full_line_on_ecc :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (wq_valid && Ecc) |-> &wq_req.mask);
   eph_trace_no_store_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (state_q == CapStopping || state_q == CapDone) |-> !store);
