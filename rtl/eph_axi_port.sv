@@ -55,6 +55,7 @@ module eph_axi_port
     output logic ret_read_en,
     output logic [$clog2(CFG.ret_depth)-1:0] ret_read_slot,
     input logic [LineBits-1:0] ret_read_data,
+    input logic [1:0] ret_read_error,
 
     output logic latency_valid,
     output logic [15:0] latency_cycles,
@@ -133,6 +134,7 @@ module eph_axi_port
       .ret_read_en(ret_read_en),
       .ret_read_slot(ret_read_slot),
       .ret_read_data(ret_read_data),
+      .ret_read_error(ret_read_error),
       .latency_valid(latency_valid),
       .latency_cycles(latency_cycles)
   );

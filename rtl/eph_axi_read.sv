@@ -32,6 +32,7 @@ module eph_axi_read
     output logic ret_read_en,
     output logic [$clog2(CFG.ret_depth)-1:0] ret_read_slot,
     input logic [LineBits-1:0] ret_read_data,
+    input logic [1:0] ret_read_error,
 
     output logic latency_valid,
     output logic [15:0] latency_cycles
@@ -45,6 +46,9 @@ module eph_axi_read
   localparam int BeatWidth = AddrWidth - 5;
   localparam int TimeWidth = 32;
   localparam int RDepth = 3;
+  localparam bit Ecc = CFG.ecc != 0;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlverr = 2'b10;
 
   typedef logic [DescWidth:0] desc_ptr_t;
   typedef logic [BeatWidth-1:0] beat_t;
@@ -133,6 +137,11 @@ module eph_axi_read
 
   logic latency_pending;
   logic [TimeWidth-1:0] latency_diff;
+  logic [TimeWidth-1:0] first_diff;
+  logic [TimeWidth-1:0] burst_diff;
+  logic burst_clean;
+  logic beat_clean;
+  logic burst_counted;
 
   eph_axi_decode u_decode (
       .init_done(init_done),
@@ -291,9 +300,10 @@ module eph_axi_read
     end
   end
 
+  // a line half with an uncorrectable codeword answers SLVERR with its data as read
   always_comb begin
     push_beat.id = data_id;
-    push_beat.resp = data_resp;
+    push_beat.resp = (Ecc && !data_error && ret_read_error[data_half]) ? RespSlverr : data_resp;
     push_beat.last = data_last;
     push_beat.first = data_first;
     push_beat.accept_time = data_time;
@@ -329,6 +339,24 @@ module eph_axi_read
   assign rlast = head_beat.last;
   assign r_pop = rvalid && rready;
 
+  // On the ECC build a later beat can still answer SLVERR, so the first beat's latency is kept
+  // and counted at the last beat of a burst answered OKAY throughout.
+  assign first_diff = now - head_beat.accept_time;
+  assign beat_clean = (head_beat.resp == RespOkay);
+  assign burst_counted = head_beat.first ? beat_clean : (burst_clean && beat_clean);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_clean <= 1'b0;
+      burst_diff  <= '0;
+    end else if (Ecc && r_pop) begin
+      burst_clean <= burst_counted && !head_beat.last;
+      if (head_beat.first) begin
+        burst_diff <= first_diff;
+      end
+    end
+  end
+
   // outstanding bursts and latency to the first beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,8 +370,13 @@ module eph_axi_read
       outstanding <= outstanding + (DescWidth + 1)'(ar_take) -
           (DescWidth + 1)'(r_pop && head_beat.last);
       now <= now + 1'b1;
-      latency_pending <= r_pop && head_beat.first;
-      latency_diff <= now - head_beat.accept_time;
+      if (Ecc) begin
+        latency_pending <= r_pop && head_beat.last && burst_counted;
+        latency_diff <= head_beat.first ? first_diff : burst_diff;
+      end else begin
+        latency_pending <= r_pop && head_beat.first;
+        latency_diff <= first_diff;
+      end
       latency_valid <= latency_pending;
       if (latency_pending) begin
         latency_cycles <= (latency_diff[TimeWidth-1:16] != '0) ? 16'hffff : latency_diff[15:0];
@@ -383,6 +416,10 @@ module eph_axi_read
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ret_fill_valid |-> (SlotWidth'(ret_fill_slot - head_slot) < slots_used[SlotWidth-1:0] ||
                           slots_used == (SlotWidth + 1)'(Slots)) && !slot_filled[ret_fill_slot]);
+  if (!Ecc) begin : g_no_read_error
+    eph_axi_error_only_ecc :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ret_read_error == '0);
+  end
   eph_axi_r_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) data_valid |-> !r_full);
 `endif
