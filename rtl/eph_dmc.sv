@@ -383,6 +383,7 @@ module eph_dmc
       .fill_busy(fill_busy),
       .fill_done(fill_done),
       .rmw_issue(rmw_issue),
+      .writes_busy(writes_busy),
       .irq(irq)
   );
 
@@ -879,7 +880,7 @@ module eph_dmc
         .clk(clk),
         .rst_n(rst_n_sync),
         .ecc_cfg(ecc_cfg),
-        .restart(scrub_restart),
+        .scrub_restart(scrub_restart),
         .init_done(init_done),
         .init_busy(init_busy),
         .fill_busy(fill_busy),
@@ -889,20 +890,20 @@ module eph_dmc
         .scrub_ready(scrub_ready),
         .scrub_lookup_valid(scrub_lookup_valid),
         .scrub_skip(scrub_skip),
-        .result_valid(scrub_result_valid),
-        .result_correctable(scrub_correctable),
-        .result_uncorrectable(scrub_uncorrectable),
+        .scrub_due(scrub_due),
+        .scrub_result_valid(scrub_result_valid),
+        .scrub_correctable(scrub_correctable),
+        .scrub_uncorrectable(scrub_uncorrectable),
+        .scrub_release(scrub_release),
         .wb_valid(wb_valid),
         .wb_req(wb_req),
         .wb_ready(wb_ready),
         .insert_event_valid(insert_event_valid),
         .insert_event_addr(insert_event_addr),
-        .wb_released(wq_merge_release[MergeSlots-1]),
-        .slot_release(scrub_release),
-        .scrub_due(scrub_due),
-        .busy(scrub_busy),
-        .pos(scrub_pos),
-        .pass(scrub_pass)
+        .wb_release(wq_merge_release[MergeSlots-1]),
+        .scrub_busy(scrub_busy),
+        .scrub_pos(scrub_pos),
+        .scrub_pass(scrub_pass)
     );
 
     eph_fill #(
@@ -911,17 +912,17 @@ module eph_dmc
     ) u_fill (
         .clk(clk),
         .rst_n(rst_n_sync),
-        .start(cmd_fill),
+        .cmd_fill(cmd_fill),
         .ecc_cfg(ecc_cfg),
         .policy(policy),
-        .read_waiting(read_waiting),
-        .wq_count(wq_count),
-        .writes_busy(writes_busy),
         .fill_valid(fill_valid),
         .fill_req(fill_req),
         .fill_ready(fill_ready),
-        .busy(fill_busy),
-        .done(fill_done)
+        .read_waiting(read_waiting),
+        .wq_count(wq_count),
+        .writes_busy(writes_busy),
+        .fill_busy(fill_busy),
+        .fill_done(fill_done)
     );
   end else begin : g_no_scrub
     assign scrub_valid = 1'b0;
