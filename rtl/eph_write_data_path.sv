@@ -1,5 +1,6 @@
 module eph_write_data_path
   import eph_pkg::*;
+  import eph_ecc_pkg::*;
 #(
     parameter eph_cfg_t CFG = EphCfgDefault,
     parameter type wr_done_t = eph_wr_done_t
@@ -16,6 +17,8 @@ module eph_write_data_path
     input eph_col_issue_t col_issue,
     input logic [CFG.wq_depth-1:0] wq_capture,
     input logic [CFG.wq_depth-1:0][CFG.tag_width-1:0] wq_tag,
+    input logic [CFG.wq_depth-1:0] wq_merge,
+    input logic [CFG.wq_depth-1:0][$clog2(eph_merge_slots(CFG))-1:0] wq_merge_slot,
 
     // line fetch from the write data buffer
     output logic fetch_en,
@@ -23,16 +26,26 @@ module eph_write_data_path
     input logic [LineBits-1:0] fetch_data,
     input logic [LineBytes-1:0] fetch_mask,
 
+    // merge slot read, in the cycle of the fetch
+    output logic merge_read_en,
+    output logic [$clog2(eph_merge_slots(CFG))-1:0] merge_read_slot,
+    input logic [LineBits-1:0] merge_read_data,
+    input logic [LineBeats-1:0] merge_read_uncorrectable,
+
+    input eph_ecc_inject_t inject,
+    output logic inject_sent,
+
     output logic wr_done_valid,
     output wr_done_t wr_done,
 
     output logic [DfiPhases-1:0] dfi_wrdata_en,
-    output logic [DfiPhases-1:0][DfiDataWidth-1:0] dfi_wrdata,
+    output logic [DfiPhases-1:0][eph_dfi_data_width(CFG)-1:0] dfi_wrdata,
     output logic [DfiPhases-1:0][DfiMaskWidth-1:0] dfi_wrdata_mask,
     output logic idle
 );
 
   localparam int IndexWidth = $clog2(CFG.wq_depth);
+  localparam int DataWidth = eph_dfi_data_width(CFG);
   localparam int TagWidth = CFG.tag_width;
   localparam int TimeWidth = 8;
   localparam int PhaseWidth = 2;
@@ -57,6 +70,7 @@ module eph_write_data_path
     logic [IndexWidth-1:0] entry;
     logic capture;
     logic [TagWidth-1:0] tag;
+    logic inject;
   } stage_t;
 
   logic [TimeWidth-1:0] now;
@@ -82,13 +96,14 @@ module eph_write_data_path
   stage_t first_stage;
   stage_t second_stage;
   stage_t third_stage;
-  logic [1:0][LineBits-1:0] line_data;
-  logic [1:0][LineBytes-1:0] line_mask;
+  logic inject_claim;
 
   logic [DfiPhases-1:0] phase_en;
   logic [DfiPhases-1:0] phase_line;
   logic [DfiPhases-1:0][BeatWidth-1:0] phase_beat;
   logic [DfiPhases-1:0][1:0] phase_claims;
+  logic [DfiPhases-1:0][DataWidth-1:0] phase_data;
+  logic [DfiPhases-1:0][DfiMaskWidth-1:0] phase_mask;
   logic done_now;
   /* verilator lint_off UNUSEDSIGNAL */
   // line select and phase are not reported
@@ -172,18 +187,135 @@ module eph_write_data_path
       fetch_stage.entry <= head.entry;
       fetch_stage.capture <= head.capture;
       fetch_stage.tag <= head.tag;
+      fetch_stage.inject <= inject_claim;
       first_stage <= fetch_stage;
       second_stage <= first_stage;
       third_stage <= second_stage;
     end
   end
 
-  // line registers hold data only
-  always_ff @(posedge clk) begin
-    if (fetch_stage.valid) begin
-      line_data[fetch_stage.line] <= fetch_data;
-      line_mask[fetch_stage.line] <= fetch_mask;
+  if (CFG.ecc != 0) begin : g_ecc
+    logic fetch_merge;
+    logic [3:0] inject_beat;
+    eph_ecc_word_t inject_flip;
+    logic inject_busy;
+    logic inject_taken;
+    logic inject_done;
+    logic [LineBits-1:0] merged;
+    logic [LineBeats-1:0] poison;
+    eph_ecc_word_t [LineBeats-1:0] encoded;
+    eph_ecc_word_t [LineBeats-1:0] injected;
+    eph_ecc_word_t [1:0][LineBeats-1:0] line_word;
+
+    assign merge_read_en = launch && wq_merge[head.entry];
+    assign merge_read_slot = wq_merge_slot[head.entry];
+
+    // the first write fetched while armed carries the injection, once until arm clears
+    assign inject_claim = launch && inject.armed && !inject_taken;
+    assign inject_done = done_now && done_stage.inject;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fetch_merge  <= 1'b0;
+        inject_beat  <= '0;
+        inject_flip  <= '0;
+        inject_busy  <= 1'b0;
+        inject_taken <= 1'b0;
+        inject_sent  <= 1'b0;
+      end else begin
+        fetch_merge <= merge_read_en;
+        if (inject_claim) begin
+          inject_beat  <= inject.beat;
+          inject_flip  <= '{check: inject.check, data: inject.data};
+          inject_busy  <= 1'b1;
+          inject_taken <= 1'b1;
+        end else begin
+          if (inject_done) begin
+            inject_busy <= 1'b0;
+          end
+          if (!inject.armed && !inject_busy) begin
+            inject_taken <= 1'b0;
+          end
+        end
+        inject_sent <= inject_done;
+      end
     end
+
+    // merge under the mask, then poison what the read found bad and the write does not replace
+    always_comb begin
+      for (int byte_index = 0; byte_index < LineBytes; byte_index++) begin
+        merged[8*byte_index+:8] = (fetch_merge && !fetch_mask[byte_index]) ?
+            merge_read_data[8*byte_index+:8] : fetch_data[8*byte_index+:8];
+      end
+      for (int beat = 0; beat < LineBeats; beat++) begin
+        poison[beat] = fetch_merge && merge_read_uncorrectable[beat] && !(&fetch_mask[4*beat+:4]);
+      end
+    end
+
+    eph_ecc_encode #(
+        .Beats(LineBeats),
+        .Registered(1'b0)
+    ) u_encode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .data(merged),
+        .poison(poison),
+        .word(encoded)
+    );
+
+    always_comb begin
+      injected = encoded;
+      if (fetch_stage.inject) begin
+        injected[inject_beat] = encoded[inject_beat] ^ inject_flip;
+      end
+    end
+
+    // line registers hold data only
+    always_ff @(posedge clk) begin
+      if (fetch_stage.valid) begin
+        line_word[fetch_stage.line] <= injected;
+      end
+    end
+
+    // two codewords a phase, and every write is a full line
+    always_comb begin
+      for (int q = 0; q < DfiPhases; q++) begin
+        phase_data[q] = phase_en[q] ? line_word[phase_line[q]][2*phase_beat[q]+:2] : '0;
+        phase_mask[q] = '0;
+      end
+    end
+
+  end else begin : g_plain
+    logic [1:0][ LineBits-1:0] line_data;
+    logic [1:0][LineBytes-1:0] line_mask;
+
+    assign merge_read_en = 1'b0;
+    assign merge_read_slot = '0;
+    assign inject_claim = 1'b0;
+    assign inject_sent = 1'b0;
+
+    // line registers hold data only
+    always_ff @(posedge clk) begin
+      if (fetch_stage.valid) begin
+        line_data[fetch_stage.line] <= fetch_data;
+        line_mask[fetch_stage.line] <= fetch_mask;
+      end
+    end
+
+    always_comb begin
+      for (int q = 0; q < DfiPhases; q++) begin
+        phase_data[q] = phase_en[q] ?
+            line_data[phase_line[q]][DfiDataWidth*phase_beat[q]+:DfiDataWidth] : '0;
+        phase_mask[q] = phase_en[q] ?
+            ~line_mask[phase_line[q]][DfiMaskWidth*phase_beat[q]+:DfiMaskWidth] : '0;
+      end
+    end
+
+    // the merge and injection ports are unused without ECC
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_ecc;
+    assign unused_ecc = ^{wq_merge, wq_merge_slot, merge_read_data, merge_read_uncorrectable, inject};
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   // phase q of the next cycle carries beat 4r + q - p of the burst in its r-th cycle
@@ -240,10 +372,8 @@ module eph_write_data_path
     end else begin
       for (int q = 0; q < DfiPhases; q++) begin
         dfi_wrdata_en[q] <= phase_en[q];
-        dfi_wrdata[q] <= phase_en[q] ?
-            line_data[phase_line[q]][DfiDataWidth*phase_beat[q]+:DfiDataWidth] : '0;
-        dfi_wrdata_mask[q] <= phase_en[q] ?
-            ~line_mask[phase_line[q]][DfiMaskWidth*phase_beat[q]+:DfiMaskWidth] : '0;
+        dfi_wrdata[q] <= phase_data[q];
+        dfi_wrdata_mask[q] <= phase_mask[q];
       end
       wr_done_valid <= done_now;
       if (done_now) begin
@@ -281,6 +411,39 @@ module eph_write_data_path
         third_stage.valid && (third_stage.phase != '0)));
   eph_wdp_launch_spacing :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) launch |=> !launch);
+  for (genvar q = 0; q < DfiPhases; q++) begin : g_phase_check
+    eph_wdp_data_in_write_phase :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !dfi_wrdata_en[q] |-> (dfi_wrdata[q] == '0) && (dfi_wrdata_mask[q] == '0));
+  end
+
+  if (CFG.ecc != 0) begin : g_ecc_check
+    eph_wdp_no_mask :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dfi_wrdata_mask == '0);
+    // writes other than merges are full lines on the ECC build
+    eph_wdp_full_line :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        (fetch_stage.valid && !g_ecc.fetch_merge) |-> (&fetch_mask));
+    eph_wdp_inject_once :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        inject_claim |-> !g_ecc.inject_busy);
+    eph_wdp_inject_sent :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        inject_claim |-> ##[4:5] inject_sent);
+    eph_wdp_inject_sent_claimed :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        g_ecc.inject_done |-> g_ecc.inject_busy);
+
+    // at most one send per arming
+    bit sent_while_armed;
+    always @(posedge clk) begin
+      if (!rst_n || !inject.armed) sent_while_armed <= 1'b0;
+      else if (inject_sent) sent_while_armed <= 1'b1;
+    end
+    eph_wdp_inject_sent_once :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        inject_sent |-> !sent_while_armed);
+  end
 `endif
 
 endmodule
