@@ -1,5 +1,5 @@
-# unit testbenches of the merger, the scheduler, the timing engine, power and init, the ECC codec, and the
-# testbench's ECC models
+# unit testbenches of the merger, the scheduler, the timing engine, power and init, the ECC codec, the
+# testbench's ECC models and the write data path
 
 UNIT_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps -O2 -CFLAGS -O1 \
                --build-jobs $(JOBS) $(VLT_WAIVERS)
@@ -118,3 +118,24 @@ test-unit-ecc-model: unit-ecc-model
 	done
 
 test-unit: test-unit-ecc-model
+
+.PHONY: unit-write-data test-unit-write-data
+
+# the write data path's merge, poison and injection against the reference code, beside the 32-bit build
+WRITE_DATA_SEEDS ?= 1 2 3
+
+unit-write-data:
+	mkdir -p $(BUILD)/unit/write_data
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_write_data -f dv/unit/write_data/tb.f \
+	  -Mdir $(BUILD)/unit/write_data/obj -o ../tb_eph_write_data > $(BUILD)/unit/write_data/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/write_data/build.log; exit 1; }
+
+test-unit-write-data: unit-write-data
+	@for seed in $(WRITE_DATA_SEEDS); do \
+	  $(BUILD)/unit/write_data/tb_eph_write_data +seed=$$seed > $(BUILD)/unit/write_data/seed$$seed.log 2>&1 \
+	    && grep -q "^PASS" $(BUILD)/unit/write_data/seed$$seed.log \
+	    && echo "tb_eph_write_data seed $$seed: pass" \
+	    || { tail -20 $(BUILD)/unit/write_data/seed$$seed.log; echo "tb_eph_write_data seed $$seed: FAIL"; exit 1; }; \
+	done
+
+test-unit: test-unit-write-data
