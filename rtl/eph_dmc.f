@@ -1,10 +1,11 @@
 +incdir+rtl
 rtl/eph_pkg.sv
+rtl/eph_ecc_pkg.sv
 rtl/common/eph_reset_sync.sv
 rtl/common/eph_fifo.sv
 rtl/common/eph_ram_1r1w.sv
 rtl/common/eph_stage.sv
-rtl/eph_ecc_pkg.sv
+rtl/eph_ecc_encode.sv
 rtl/eph_ecc_decode.sv
 rtl/eph_ingress_fifo.sv
 rtl/eph_ingress_lane.sv
@@ -40,9 +41,8 @@ rtl/eph_scheduler.sv
 rtl/eph_refresh.sv
 rtl/eph_power.sv
 rtl/eph_phy_update.sv
-rtl/eph_ecc_encode.sv
-rtl/eph_merge_buffer.sv
 rtl/eph_init_seq.sv
+rtl/eph_merge_buffer.sv
 rtl/eph_write_data_path.sv
 rtl/eph_read_data_path.sv
 rtl/eph_data_path.sv
