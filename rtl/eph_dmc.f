@@ -45,6 +45,7 @@ rtl/eph_refresh.sv
 rtl/eph_power.sv
 rtl/eph_phy_update.sv
 rtl/eph_init_seq.sv
+rtl/eph_merge_buffer.sv
 rtl/eph_write_data_path.sv
 rtl/eph_read_ecc_event.sv
 rtl/eph_read_data_path.sv
