@@ -9,12 +9,19 @@ package eph_regs_pkg;
   localparam logic [11:0] RegCmdError = 12'h014;
   localparam logic [11:0] RegCounterClear = 12'h018;
 
+  // ECC build control, unmapped on the 32-bit build
+  localparam logic [11:0] RegEccCtrl = 12'h01c;
+  localparam logic [11:0] RegEccInjectData = 12'h020;
+  localparam logic [11:0] RegEccInject = 12'h024;
+  localparam logic [11:0] RegEccLogClear = 12'h028;
+
   // command bits
   localparam logic [31:0] CmdLoadTiming = 32'h1;
   localparam logic [31:0] CmdRunInit = 32'h2;
   localparam logic [31:0] CmdArm = 32'h4;
   localparam logic [31:0] CmdDisarm = 32'h8;
   localparam logic [31:0] CmdForceTrigger = 32'h10;
+  localparam logic [31:0] CmdFill = 32'h20;
 
   // state word
   localparam logic [31:0] StateCaptureMask = 32'h7;
@@ -46,6 +53,9 @@ package eph_regs_pkg;
   localparam logic [31:0] IrqOrderError = 32'h8;
   localparam logic [31:0] IrqInitDone = 32'h10;
   localparam logic [31:0] IrqUpdateTimeout = 32'h20;
+  localparam logic [31:0] IrqEccUncorrectable = 32'h40;
+  localparam logic [31:0] IrqEccCorrected = 32'h80;
+  localparam logic [31:0] IrqFillDone = 32'h100;
 
   // refusal reasons
   localparam logic [31:0] ErrNone = 32'd0;
@@ -88,6 +98,10 @@ package eph_regs_pkg;
   localparam logic [11:0] RegTPower = 12'h0a0;
   localparam logic [11:0] RegCaptureAge = 12'h0a4;
   localparam logic [11:0] RegAdmit = 12'h0a8;
+  localparam logic [11:0] RegScrubBase = 12'h0ac;
+  localparam logic [11:0] RegScrubSize = 12'h0b0;
+  localparam logic [11:0] RegScrubInterval = 12'h0b4;
+  localparam logic [11:0] RegScrubWait = 12'h0b8;
 
   // policy reset values and field bits
   localparam logic [31:0] AgeReset = 32'd1000;
@@ -100,6 +114,22 @@ package eph_regs_pkg;
   localparam logic [31:0] UpdateReset = 32'd775;
   localparam logic [31:0] AdmitReset = 32'h0000_0d14;
   localparam logic [31:0] AdmitFields = 32'h0000_7f3f;
+  localparam logic [31:0] ScrubBaseFields = 32'h07ff_ffff;
+  localparam logic [31:0] ScrubSizeFields = 32'h07ff_ffff;
+  localparam logic [31:0] ScrubIntervalReset = 32'd1024;
+  localparam logic [31:0] ScrubIntervalFields = 32'h00ff_ffff;
+  localparam logic [31:0] ScrubWaitReset = 32'd2048;
+  localparam logic [31:0] ScrubWaitFields = 32'h0000_ffff;
+
+  // ECC control fields
+  localparam logic [31:0] EccCtrlReset = 32'h1;
+  localparam logic [31:0] EccCtrlCheckEnable = 32'h1;
+  localparam logic [31:0] EccCtrlScrubEnable = 32'h2;
+  localparam logic [31:0] EccCtrlFields = 32'hffff_0003;
+  localparam logic [31:0] EccInjectFields = 32'h0001_0fff;
+  localparam logic [31:0] EccInjectArm = 32'h0001_0000;
+  localparam logic [31:0] EccLogClearCorrectable = 32'h1;
+  localparam logic [31:0] EccLogClearUncorrectable = 32'h2;
 
   // status
   localparam logic [11:0] RegTrigAddrLo = 12'h100;
@@ -124,6 +154,29 @@ package eph_regs_pkg;
   localparam logic [11:0] RegRefMaxPostpone = 12'h17c;
   localparam logic [11:0] RegPdEntries = 12'h180;
   localparam logic [11:0] RegSrEntries = 12'h184;
+
+  // ECC build status, unmapped on the 32-bit build
+  localparam logic [11:0] RegEccCorrected = 12'h188;
+  localparam logic [11:0] RegEccUncorrectable = 12'h18c;
+  localparam logic [11:0] RegEccCeAddr = 12'h190;
+  localparam logic [11:0] RegEccCeInfo = 12'h194;
+  localparam logic [11:0] RegEccUeAddr = 12'h198;
+  localparam logic [11:0] RegEccUeInfo = 12'h19c;
+  localparam logic [11:0] RegEccStatus = 12'h1a0;
+  localparam logic [11:0] RegScrubPos = 12'h1a4;
+  localparam logic [11:0] RegScrubPasses = 12'h1a8;
+  localparam logic [11:0] RegRmwCount = 12'h1ac;
+
+  // ECC log info and status fields
+  localparam logic [31:0] EccInfoBeatMask = 32'h0000_000f;
+  localparam logic [31:0] EccInfoSyndromeMask = 32'h0000_ff00;
+  localparam logic [31:0] EccInfoSourceMask = 32'h0003_0000;
+  localparam logic [31:0] EccInfoPoisoned = 32'h0004_0000;
+  localparam logic [31:0] EccInfoValid = 32'h8000_0000;
+  localparam logic [31:0] EccStatusFillBusy = 32'h1;
+  localparam logic [31:0] EccStatusFillDone = 32'h2;
+  localparam logic [31:0] EccStatusScrubBusy = 32'h4;
+  localparam logic [31:0] EccStatusInjectArmed = 32'h8;
 
   // init table window
   localparam logic [11:0] RegInitTableBase = 12'h400;

@@ -12,12 +12,27 @@
 #define EPH_CMD_ERROR           0x014u
 #define EPH_COUNTER_CLEAR       0x018u
 
+/* ECC build only; unmapped on the 32-bit build */
+#define EPH_ECC_CTRL            0x01Cu /* check_enable[0] scrub_enable[1] ce_threshold[31:16], 0 is off */
+#define EPH_ECC_CTRL_RESET      0x00000001u
+#define EPH_ECC_CTRL_CHECK      (1u << 0)
+#define EPH_ECC_CTRL_SCRUB      (1u << 1)
+#define EPH_ECC_CTRL_THRESHOLD_SHIFT 16u
+#define EPH_ECC_INJECT_DATA     0x020u /* data bits to invert [31:0] */
+#define EPH_ECC_INJECT          0x024u /* check bits to invert[7:0] beat[11:8] arm[16] */
+#define EPH_ECC_INJECT_BEAT_SHIFT 8u
+#define EPH_ECC_INJECT_ARM      (1u << 16)
+#define EPH_ECC_LOG_CLEAR       0x028u
+#define EPH_ECC_LOG_CLEAR_CE    (1u << 0)
+#define EPH_ECC_LOG_CLEAR_UE    (1u << 1)
+
 /* EPH_CMD: write exactly one bit */
 #define EPH_CMD_LOAD_TIMING     (1u << 0)
 #define EPH_CMD_RUN_INIT        (1u << 1)
 #define EPH_CMD_ARM             (1u << 2)
 #define EPH_CMD_DISARM          (1u << 3)
 #define EPH_CMD_FORCE_TRIGGER   (1u << 4)
+#define EPH_CMD_FILL            (1u << 5) /* ECC build only */
 
 /* EPH_STATE */
 #define EPH_STATE_CAPTURE_MASK  0x7u
@@ -48,17 +63,20 @@
 #define EPH_IRQ_ORDER_ERROR     (1u << 3)
 #define EPH_IRQ_INIT_DONE       (1u << 4)
 #define EPH_IRQ_UPDATE_TIMEOUT  (1u << 5)
+#define EPH_IRQ_ECC_UNCORRECTABLE (1u << 6) /* ECC build only */
+#define EPH_IRQ_ECC_CORRECTED   (1u << 7) /* ECC build only */
+#define EPH_IRQ_FILL_DONE       (1u << 8) /* ECC build only */
 
 /* EPH_CMD_ERROR: reason of the last refused command, cleared by the next accepted one */
 #define EPH_ERR_NONE            0u
-#define EPH_ERR_LOCKED          1u /* armed, init running, writes in flight or an update */
+#define EPH_ERR_LOCKED          1u /* armed, init running, writes in flight, an update or a fill */
 #define EPH_ERR_TIMING          2u /* LOAD_TIMING: inconsistent timing values */
 #define EPH_ERR_REFRESH_MODE    3u /* LOAD_TIMING: REFsb settings in normal refresh mode */
-#define EPH_ERR_BUFFER          4u /* LOAD_TIMING: buffer beyond the DRAM or empty */
-#define EPH_ERR_POLICY          5u /* LOAD_TIMING: watermarks, batch, age caps or refresh limit */
+#define EPH_ERR_BUFFER          4u /* LOAD_TIMING: buffer or scrub range beyond the DRAM, buffer empty; FILL: scrub range empty */
+#define EPH_ERR_POLICY          5u /* LOAD_TIMING: watermarks, batch, age caps, refresh limit, scrub pacing */
 #define EPH_ERR_NO_TIMING       6u /* RUN_INIT or ARM before LOAD_TIMING */
 #define EPH_ERR_NO_INIT         7u /* ARM before init, RUN_INIT before the PHY is ready */
-#define EPH_ERR_ARM_SIZE        8u /* ARM: pre + 1 + post exceeds the buffer in records */
+#define EPH_ERR_ARM_SIZE        8u /* ARM: pre + 1 + post exceeds the buffer in records, less one on the ECC build */
 #define EPH_ERR_NOT_ARMED       9u /* FORCE_TRIGGER or DISARM while idle */
 #define EPH_ERR_COMMAND         10u /* zero or several command bits */
 
@@ -97,6 +115,12 @@
 #define EPH_CAPTURE_AGE_RESET   192u
 #define EPH_ADMIT               0x0A8u /* batch_min[5:0] reads, read_headroom[14:8] records */
 #define EPH_ADMIT_RESET         0x00000D14u /* batch_min 20, read_headroom 13 */
+#define EPH_SCRUB_BASE          0x0ACu /* ECC build only: first burst address of the scrub range [26:0] */
+#define EPH_SCRUB_SIZE          0x0B0u /* ECC build only: scrub range in bursts [26:0], 0 is empty */
+#define EPH_SCRUB_INTERVAL      0x0B4u /* ECC build only: cycles between scrub line starts [23:0] */
+#define EPH_SCRUB_INTERVAL_RESET 1024u
+#define EPH_SCRUB_WAIT          0x0B8u /* ECC build only: cycles before a scrub read makes a read phase due [15:0] */
+#define EPH_SCRUB_WAIT_RESET    2048u
 
 /* status; reading a _LO word latches its _HI word until the next _LO read */
 #define EPH_TRIG_ADDR_LO        0x100u
@@ -121,6 +145,31 @@
 #define EPH_REF_MAX_POSTPONE    0x17Cu
 #define EPH_PD_ENTRIES          0x180u /* PDE commands issued */
 #define EPH_SR_ENTRIES          0x184u /* SRE commands issued */
+
+/* ECC build only; unmapped on the 32-bit build */
+#define EPH_ECC_CORRECTED       0x188u /* correctable codewords found */
+#define EPH_ECC_UNCORRECTABLE   0x18Cu /* uncorrectable and poisoned codewords found */
+#define EPH_ECC_CE_ADDR         0x190u /* burst address of the first correctable codeword [26:0] */
+#define EPH_ECC_CE_INFO         0x194u /* beat[3:0] syndrome[15:8] source[17:16] valid[31] */
+#define EPH_ECC_UE_ADDR         0x198u /* burst address of the first uncorrectable codeword [26:0] */
+#define EPH_ECC_UE_INFO         0x19Cu /* as EPH_ECC_CE_INFO, with poisoned[18] */
+#define EPH_ECC_INFO_BEAT_MASK  0xFu
+#define EPH_ECC_INFO_SYNDROME_SHIFT 8u
+#define EPH_ECC_INFO_SOURCE_SHIFT 16u
+#define EPH_ECC_INFO_SOURCE_MASK (0x3u << 16)
+#define EPH_ECC_SOURCE_HOST     0u
+#define EPH_ECC_SOURCE_RMW      1u /* read of a read-modify-write */
+#define EPH_ECC_SOURCE_SCRUB    2u
+#define EPH_ECC_INFO_POISONED   (1u << 18)
+#define EPH_ECC_INFO_VALID      (1u << 31)
+#define EPH_ECC_STATUS          0x1A0u
+#define EPH_ECC_STATUS_FILL_BUSY (1u << 0)
+#define EPH_ECC_STATUS_FILL_DONE (1u << 1) /* until the next FILL */
+#define EPH_ECC_STATUS_SCRUB_BUSY (1u << 2)
+#define EPH_ECC_STATUS_INJECT_ARMED (1u << 3)
+#define EPH_SCRUB_POS           0x1A4u /* burst address of the current scrub line [26:0] */
+#define EPH_SCRUB_PASSES        0x1A8u /* completed passes over the scrub range */
+#define EPH_RMW_COUNT           0x1ACu /* read-modify-writes issued */
 
 /* init table window: 64 entries of four words */
 #define EPH_INIT_TABLE(n)       (0x400u + 16u * (n))
