@@ -752,6 +752,11 @@ Access types are RO read-only (a write completes with PSLVERR), RW
 read-write, WO write-only (reads return 0), W1C write one to clear, and staging (read-write
 while unlocked).
 
+Registers, fields and commands marked "ECC build" exist only on the build
+with sideband ECC (``CFG.ecc`` = 1). On the 32-bit build their offsets are
+unmapped, CMD has no FILL bit, and IRQ_STATUS and IRQ_ENABLE bits [8:6] read
+0 and ignore writes.
+
 An access completes with PSLVERR in exactly these cases, and then changes
 nothing except CMD_ERROR where stated:
 
@@ -784,7 +789,7 @@ Control and status
      - WO
      - 0
      - one command bit: LOAD_TIMING [0], RUN_INIT [1], ARM [2], DISARM [3],
-       FORCE_TRIGGER [4]
+       FORCE_TRIGGER [4], FILL [5] (ECC build)
    * - 0x008
      - STATE
      - RO
@@ -797,7 +802,8 @@ Control and status
      - W1C
      - 0
      - TRIGGER [0], CAPTURE_DONE [1], LOSS [2], ORDER_ERROR [3],
-       INIT_DONE [4], UPDATE_TIMEOUT [5]
+       INIT_DONE [4], UPDATE_TIMEOUT [5], and on the ECC build
+       ECC_UNCORRECTABLE [6], ECC_CORRECTED [7], FILL_DONE [8]
    * - 0x010
      - IRQ_ENABLE
      - RW
@@ -813,19 +819,54 @@ Control and status
      - WO
      - 0
      - any write clears every counter
+   * - 0x01C
+     - ECC_CTRL (ECC build)
+     - RW
+     - 0x00000001
+     - check_enable [0], scrub_enable [1], ce_threshold [31:16]
+   * - 0x020
+     - ECC_INJECT_DATA (ECC build)
+     - RW
+     - 0
+     - data bits to invert [31:0]
+   * - 0x024
+     - ECC_INJECT (ECC build)
+     - RW
+     - 0
+     - check bits to invert [7:0], beat [11:8], arm [16]
+   * - 0x028
+     - ECC_LOG_CLEAR (ECC build)
+     - WO
+     - 0
+     - clear the correctable log [0], the uncorrectable log [1]
 
 ``STATE`` bits: INIT_DONE is set when the init table has been played for
 the first time and stays set until reset. INIT_BUSY is high while it plays. LOSS is set
 by any dropped record and ORDER_ERROR by any order error, both until the next
 ARM. WRITES_BUSY is high while a capture or host write is in the write queue
-or its data has not left the DFI. PHY_READY mirrors ``dfi_init_complete``.
+or its data has not left the DFI, and on the ECC build also while a fill
+write or a scrub write-back is. PHY_READY mirrors ``dfi_init_complete``.
 TRIGGER_SEEN is set with the trigger record until the next ARM. POWER is 0
 while the bus is active, 1 in power-down, 2 in self-refresh, and 3 while it
 enters or leaves either state.
 
 An interrupt status bit is set by its event and cleared by writing 1. An event
 in the same cycle as the clearing write wins. ``irq`` follows the registers
-in the same cycle.
+in the same cycle. ECC_UNCORRECTABLE is set when the uncorrectable log takes
+a codeword. ECC_CORRECTED is set once each time the counter ECC_CORRECTED
+goes from below ``ce_threshold`` to at or above it, by counting or by a
+write of ``ce_threshold``, and never while ``ce_threshold`` is 0.
+FILL_DONE is set when the last write of a fill has left the DFI.
+
+ECC_CTRL and the injection registers may be written at any time.
+``check_enable`` turns the checking of host reads on. ``scrub_enable``
+lets the scrub unit start lines, and setting it when it was clear sends the
+next scrub line to SCRUB_BASE. ECC_INJECT arms an injection with ``arm``,
+which inverts the ECC_INJECT_DATA bits and the check bits of beat ``beat``
+(0 to 15) of the first write whose data is fetched after the write that
+set ``arm``. ``arm`` clears itself once that write's data has been sent,
+and reads back as ECC_STATUS.INJECT_ARMED. A write of ECC_INJECT in the
+cycle the data is sent takes effect and arms the next write.
 
 Commands
 ~~~~~~~~
@@ -846,7 +887,8 @@ of its own list in order, and the first failing row gives the code.
      - zero or several bits set
      - 10 ``EPH_ERR_COMMAND``
    * - LOAD_TIMING
-     - state not Idle or Done, init running, or STATE.WRITES_BUSY
+     - state not Idle or Done, init running, STATE.WRITES_BUSY, or a fill
+       running
      - 1 ``EPH_ERR_LOCKED``
    * -
      - timing check fails (below)
@@ -861,8 +903,8 @@ of its own list in order, and the first failing row gives the code.
      - policy check fails
      - 5 ``EPH_ERR_POLICY``
    * - RUN_INIT
-     - state not Idle or Done, init running, or a PHY or controller update
-       requested or acknowledged
+     - state not Idle or Done, init running, a PHY or controller update
+       requested or acknowledged, or a fill running
      - 1 ``EPH_ERR_LOCKED``
    * -
      - LOAD_TIMING not applied
@@ -871,8 +913,8 @@ of its own list in order, and the first failing row gives the code.
      - PHY_READY low
      - 7 ``EPH_ERR_NO_INIT``
    * - ARM
-     - state not Idle or Done, init running, or a capture write of the
-       previous capture in flight
+     - state not Idle or Done, init running, a capture write of the
+       previous capture in flight, or a fill running
      - 1 ``EPH_ERR_LOCKED``
    * -
      - LOAD_TIMING not applied
@@ -881,7 +923,8 @@ of its own list in order, and the first failing row gives the code.
      - init not done
      - 7 ``EPH_ERR_NO_INIT``
    * -
-     - ``pre_count + 1 + post_count > 2 * size``
+     - ``pre_count + 1 + post_count > 2 * size``, or on the ECC build
+       ``> 2 * size - 1``
      - 8 ``EPH_ERR_ARM_SIZE``
    * - DISARM
      - state not Armed or Triggered
@@ -889,9 +932,19 @@ of its own list in order, and the first failing row gives the code.
    * - FORCE_TRIGGER
      - state not Armed
      - 9 ``EPH_ERR_NOT_ARMED``
+   * - FILL (ECC build)
+     - state not Idle or Done, init not done or running, STATE.WRITES_BUSY,
+       or a fill running
+     - 1 ``EPH_ERR_LOCKED``
+   * -
+     - applied ``scrub_size`` is 0
+     - 4 ``EPH_ERR_BUFFER``
 
 LOAD_TIMING checks the staging registers and, if they pass, copies them into
-the working set in one cycle and sets TIMING_LOADED. The checks are:
+the working set in one cycle and sets TIMING_LOADED. On the ECC build it
+also sends the next scrub line to the applied SCRUB_BASE. FILL writes zero
+data with valid check bits over the applied scrub range, and a fill runs
+from the accepted command until FILL_DONE. The checks are:
 
 .. list-table:: LOAD_TIMING checks
    :header-rows: 1
@@ -907,12 +960,14 @@ the working set in one cycle and sets TIMING_LOADED. The checks are:
    * - refresh mode
      - refsb_enable set with fgr_mode 0
    * - buffer
-     - size 0, or base + size > 2^27 bursts
+     - size 0, or base + size > 2^27 bursts, or on the ECC build
+       scrub_base + scrub_size > 2^27 bursts
    * - policy
      - wm_low >= wm_high, wm_high > 64, batch_count equal to zero,
        batch_min equal to zero or above 32, read_headroom above 64,
        batch_time >= age_cap, capture_age_cap equal to zero or above
-       age_cap, refresh_limit < 2 or > 8
+       age_cap, refresh_limit < 2 or > 8, or on the ECC build
+       scrub_interval or scrub_wait equal to zero
 
 Staging registers
 ~~~~~~~~~~~~~~~~~
@@ -1025,6 +1080,23 @@ RUN_INIT reads directly.
      - ADMIT
      - batch_min [5:0], reads; read_headroom [14:8], records
      - 20, 13
+   * - 0x0AC
+     - SCRUB_BASE (ECC build)
+     - scrub_base [26:0], first burst address of the scrub range
+     - 0
+   * - 0x0B0
+     - SCRUB_SIZE (ECC build)
+     - scrub_size [26:0], bursts, 0 is an empty range
+     - 0
+   * - 0x0B4
+     - SCRUB_INTERVAL (ECC build)
+     - scrub_interval [23:0], cycles between scrub line starts
+     - 1024
+   * - 0x0B8
+     - SCRUB_WAIT (ECC build)
+     - scrub_wait [15:0], cycles after which a scrub read makes a read
+       phase due
+     - 2048
    * - 0x400 + 16n
      - INIT_TABLE(n), n = 0..63
      - word 0x0: cmd [3:0], bg [6:4], bank [9:8]; word 0x4: address or
@@ -1100,12 +1172,55 @@ reset.
    * - 0x184
      - SR_ENTRIES
      - SRE commands issued
+   * - 0x188
+     - ECC_CORRECTED (ECC build)
+     - correctable codewords found
+   * - 0x18C
+     - ECC_UNCORRECTABLE (ECC build)
+     - uncorrectable and poisoned codewords found
+   * - 0x190
+     - ECC_CE_ADDR (ECC build)
+     - burst address of the logged correctable codeword [26:0]
+   * - 0x194
+     - ECC_CE_INFO (ECC build)
+     - beat [3:0], syndrome [15:8], source [17:16], valid [31]
+   * - 0x198
+     - ECC_UE_ADDR (ECC build)
+     - burst address of the logged uncorrectable codeword [26:0]
+   * - 0x19C
+     - ECC_UE_INFO (ECC build)
+     - beat [3:0], syndrome [15:8], source [17:16], poisoned [18],
+       valid [31]
+   * - 0x1A0
+     - ECC_STATUS (ECC build)
+     - FILL_BUSY [0], FILL_DONE [1], SCRUB_BUSY [2], INJECT_ARMED [3]
+   * - 0x1A4
+     - SCRUB_POS (ECC build)
+     - burst address of the current scrub line [26:0]
+   * - 0x1A8
+     - SCRUB_PASSES (ECC build)
+     - completed passes over the scrub range
+   * - 0x1AC
+     - RMW_COUNT (ECC build)
+     - read-modify-writes issued
 
 Read latency is counted for every read burst answered OKAY, in cycles from
 its AR handshake to the handshake of its first R beat. ROW_HITS, ROW_MISSES and
 ROW_CONFLICTS add up to the number of RD and WR commands issued for requests.
 COUNTER_CLEAR also clears ORDER_STREAMS. REF_MAX_POSTPONE is cleared only by
 reset.
+
+ECC_CORRECTED and ECC_UNCORRECTABLE count codewords, so they may step by up
+to eight in one cycle. SCRUB_PASSES and RMW_COUNT are counters like the
+others. The two logs hold the first codeword of their kind found while
+their valid bit is low, and keep it until ECC_LOG_CLEAR clears them to 0. A
+codeword found in the cycle of the clearing write is taken by the cleared
+log. Within one decode cycle the first line in RD order is logged, and
+within a line the lowest beat. Source is 0 for a host read, 1 for the read
+of a read-modify-write and 2 for a scrub read, and poisoned is set for a
+codeword with the poison syndrome. COUNTER_CLEAR does not clear the logs.
+ECC_STATUS.FILL_DONE is set when a fill ends and cleared by the next
+accepted FILL.
 
 Init, update and refresh
 ------------------------
