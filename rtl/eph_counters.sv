@@ -251,20 +251,19 @@ module eph_counters
   eph_counters_max_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) latency_max <= 32'hffff);
   // an ECC count never wraps, so it stays at its maximum until a clear
-  eph_counters_ecc_saturate :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !clear |=>
-      (ecc_corrected >= $past(
-      ecc_corrected
-  )) && (ecc_uncorrectable >= $past(
-      ecc_uncorrectable
-  )) && (scrub_passes >= $past(
-      scrub_passes
-  )) && (rmw_count >= $past(
-      rmw_count
-  )));
+  logic [3:0][31:0] ecc_counts;
+  assign ecc_counts = {ecc_corrected, ecc_uncorrectable, scrub_passes, rmw_count};
+
+  for (genvar i = 0; i < 4; i++) begin : g_ecc_count_check
+    eph_counters_ecc_saturate :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !clear |=> ecc_counts[i] >= $past(
+        ecc_counts[i]
+    ));
+  end
+
   eph_counters_ecc_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) clear |=>
-      (ecc_corrected == '0) && (ecc_uncorrectable == '0) && (scrub_passes == '0) && (rmw_count == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) clear |=> ecc_counts == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
