@@ -1645,7 +1645,8 @@ Lines start only while STATE.INIT_DONE is set, init is not running, no fill
 runs and the DRAM is in neither power-down nor self-refresh. An enable set
 earlier takes effect when they hold. A line starts SCRUB_INTERVAL cycles
 after the previous one started, or when the previous one ends, whichever is
-later, and SCRUB_POS shows the current line. LOAD_TIMING, and setting
+later, and SCRUB_POS shows the current line. ECC_STATUS.scrub_busy is high
+from a line's start to its end, write-back included. LOAD_TIMING, and setting
 ``scrub_enable`` when it was clear, make the next line the base. A line
 already started runs to its end.
 
@@ -1656,8 +1657,9 @@ uncorrectable codeword poisoned over its data as read. A write to the line
 inserted after the scrub read and before the write-back cancels the
 write-back. Scrub reads wait for read phases of host reads and never delay a
 host read past the host read bound. A scrub read that has waited SCRUB_WAIT
-cycles gets a read phase of its own when no host read waits and capture
-allows it.
+cycles gets a read phase of its own when no host read waits, no capture write
+to its bank index is queued, and, while capture runs, its bank index is not
+the one that capture writes next.
 
 Scrub accesses are not activity for power-down and self-refresh. The block
 enters them when it would without the scrub, once an outstanding line has
