@@ -88,7 +88,6 @@ module eph_dmc
   localparam int RqIndexWidth = $clog2(eph_rq_entries(CFG));
   localparam int SlotWidth = $clog2(CFG.ret_depth);
   localparam int RqEntries = eph_rq_entries(CFG);
-  localparam int RqEntryWidth = $clog2(RqEntries);
   localparam int MergeSlots = eph_merge_slots(CFG);
 
   logic rst_n_sync;
@@ -925,6 +924,14 @@ module eph_dmc
         .fill_done(fill_done)
     );
   end else begin : g_no_scrub
+    // the scrub and fill inputs have no reader on the 32-bit build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic scrub_inputs_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign scrub_inputs_unused = ^{ecc_cfg, scrub_restart, cmd_fill, wb_ready, insert_event_valid,
+                                   insert_event_addr, scrub_ready, scrub_lookup_valid, scrub_skip,
+                                   scrub_result_valid, scrub_correctable, scrub_uncorrectable,
+                                   fill_ready, writes_busy};
     assign scrub_valid = 1'b0;
     assign scrub_addr = '0;
     assign wb_valid = 1'b0;
