@@ -4,9 +4,10 @@ module eph_sched_candidates
 #(
     parameter eph_cfg_t CFG = EphCfgDefault,
     localparam int WqDepth = CFG.wq_depth,
-    localparam int RqDepth = CFG.rq_depth,
+    localparam int RqDepth = eph_rq_entries(CFG),
     localparam int WqIndexWidth = $clog2(CFG.wq_depth),
-    localparam int RqIndexWidth = $clog2(CFG.rq_depth),
+    localparam int RqIndexWidth = $clog2(RqDepth),
+    localparam int RqCountWidth = $clog2(CFG.rq_depth) + 1,
     localparam int AgeWidth = CFG.age_width
 ) (
     input logic clk,
@@ -32,13 +33,23 @@ module eph_sched_candidates
     input logic [RqDepth-1:0] rq_urgent,
     input logic [RqDepth-1:0] rq_due,
     input logic [RqDepth-1:0][AgeWidth-1:0] rq_age,
-    input logic [RqIndexWidth:0] rq_count,
+    input logic [RqCountWidth-1:0] rq_count,
+
+    // scrub read and write-back, on the ECC build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [WqDepth-1:0] wq_writeback,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic scrub_due,
+    input logic [BanksPerGroup-1:0] capture_index_busy,
+    input logic capturing,
+    input logic [BankIndexBits-1:0] capture_next_index,
 
     // mode and batch
     input eph_mode_e mode,
     input logic batch_form,
     input logic batch_drop,
-    input logic [RqIndexWidth:0] batch_size,
+    input logic [RqCountWidth-1:0] batch_size,
+    input logic scrub_phase,
     input logic col_issue_valid,
     // a read leaves the batch by its entry
     /* verilator lint_off UNUSEDSIGNAL */
@@ -89,8 +100,11 @@ module eph_sched_candidates
     output logic [WqIndexWidth:0] write_count,
     output logic read_hit,
     output logic read_any,
+    output logic host_hit,
+    output logic host_any,
     output logic read_due,
-    output logic [RqIndexWidth:0] read_count,
+    output logic [RqCountWidth-1:0] read_count,
+    output logic scrub_wanted,
     output logic batch_any,
     output logic batch_all_hit,
     output logic owner_valid,
@@ -102,7 +116,7 @@ module eph_sched_candidates
 
     // read phase admission
     output logic read_cut,
-    output logic [RqIndexWidth:0] eligible_count,
+    output logic [RqCountWidth-1:0] eligible_count,
     output logic [BanksPerGroup-1:0] due_index,
     output logic [BanksPerGroup-1:0] read_index,
     output logic ref_due_hold,
@@ -116,11 +130,18 @@ module eph_sched_candidates
     output logic batch_row_wait
 );
 
-  logic mode_write;
-  logic batch_active;
+  // the scrub read is the last entry on the ECC build, never urgent and never waiting for
+  // admission, refresh or power
+  localparam logic [RqDepth-1:0] Scrub = (CFG.ecc != 0) ? {1'b1, (RqDepth - 1)'(0)} : '0;
+  localparam logic [RqDepth-1:0] Host = ~Scrub;
 
-  assign mode_write   = mode != ModeRead;
-  assign batch_active = mode != ModeWrite;
+  logic mode_write;
+  logic [RqDepth-1:0] rq_host_urgent;
+  logic [RqDepth-1:0] last;
+
+  assign mode_write = mode != ModeRead;
+  assign rq_host_urgent = rq_urgent & Host;
+  assign last = scrub_phase ? '0 : Scrub;
 
   // urgent owner: each queue's oldest urgent entry, then the older of the two, a read on a tie
   logic write_oldest_valid;
@@ -164,7 +185,7 @@ module eph_sched_candidates
       .clk(clk),
       .rst_n(rst_n),
       .pending(rq_pending),
-      .urgent(rq_urgent),
+      .urgent(rq_host_urgent),
       .older(rq_older),
       .age(rq_age),
       .addr(rq_addr),
@@ -201,118 +222,56 @@ module eph_sched_candidates
 
   assign owner_open = bank_open[owner_bank] && bank_row[owner_bank] == owner_row;
 
-  // Read batch. A read leaves it when its RD reaches the DFI, and a read issued in the cycle of
-  // the batch's forming is not taken in, because its entry is freed at that edge.
+  // read batch and admission
   logic [RqDepth-1:0][BankBits-1:0] rq_bank;
-  logic [ RqDepth-1:0] batch;
-  logic [ RqDepth-1:0] read_issued;
+  logic [RqDepth-1:0] batch;
   logic [NumBanks-1:0] batch_bank;
   logic [NumBanks-1:0] batch_hit_bank;
   logic [NumBanks-1:0] wq_hit_bank;
-  logic batch_rows_open;
 
-  always_comb begin
-    for (int entry = 0; entry < RqDepth; entry++) begin
-      read_issued[entry] = col_issue_valid && !col_issue.write &&
-          col_issue.entry[RqIndexWidth-1:0] == RqIndexWidth'(entry);
-    end
-  end
-
-  // Eligibility. Ranks and chain positions are popcounts of each entry's age-matrix row, over
-  // all pending reads and over those to other rows of its bank, registered. An entry is taken
-  // only from its second cycle, once its own values are valid.
-  logic [RqDepth-1:0][RqIndexWidth:0] rank;
-  logic [RqDepth-1:0][1:0] chain;
-  logic [RqDepth-1:0] settled;
-  logic [RqDepth-1:0] soft_ref;
-  logic [RqDepth-1:0] eligible;
-  logic [RqDepth-1:0] taken;
-  logic [RqDepth-1:0] trimmed;
-  logic [RqDepth-1:0] cut;
-  logic [2:0] capture_depth;
-  logic [2:0] other_depth;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rank  <= '0;
-      chain <= '0;
-    end else begin
-      for (int entry = 0; entry < RqDepth; entry++) begin
-        logic [RqIndexWidth:0] older;
-        logic [1:0] depth;
-        older = '0;
-        depth = '0;
-        for (int other = 0; other < RqDepth; other++) begin
-          if (rq_older[entry][other] && rq_pending[other]) begin
-            older += 1'b1;
-            if (rq_bank[other] == rq_bank[entry] && rq_addr[other].row != rq_addr[entry].row &&
-                depth != 2'(ChainLimit))
-              depth += 1'b1;
-          end
-        end
-        rank[entry]  <= older;
-        chain[entry] <= depth;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int entry = 0; entry < RqDepth; entry++) begin
-      settled[entry]  = rq_age[entry] != '0;
-      soft_ref[entry] = ref_soft_index[rq_addr[entry].bank];
-    end
-  end
-
-  always_comb begin
-    for (int entry = 0; entry < RqDepth; entry++) begin
-      eligible[entry] = rq_pending[entry] && settled[entry] && !soft_ref[entry] &&
-          !read_issued[entry] && chain[entry] != 2'(ChainLimit);
-      taken[entry] = eligible[entry] && rank[entry] < batch_size;
-    end
-  end
-
-  // a batch read whose index gets a REFsb below the limit leaves the batch as a cut read
-  assign trimmed = batch & soft_ref & ~read_issued;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) batch <= '0;
-    else if (batch_form) batch <= taken;
-    else if (batch_drop) batch <= '0;
-    else batch <= batch & ~read_issued & ~trimmed;
-  end
-
-  // Cut reads: left in a dropped batch, or in one that Write returned to, or trimmed. They stay
-  // cut until their RD or until a batch takes them again.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cut <= '0;
-    else if (batch_form) cut <= cut & ~taken & rq_pending & ~read_issued;
-    else
-      cut <= (cut | trimmed | ((batch_drop || mode == ModeWrite) ? batch : '0)) & rq_pending &
-          ~read_issued;
-  end
-
-  // In Prep the batch leaves alone the banks whose open row a write hits, so capture's writes go
-  // on until Read, where those rows are closed for the batch. The write hits are a cycle old.
-  logic [NumBanks-1:0] write_held_bank;
-  logic [NumBanks-1:0] batch_free_bank;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) write_held_bank <= '0;
-    else write_held_bank <= wq_hit_bank;
-  end
-
-  assign batch_free_bank = (mode == ModeRead) ? '1 : ~write_held_bank;
-
-  always_comb begin
-    batch_bank = '0;
-    batch_hit_bank = '0;
-    for (int entry = 0; entry < RqDepth; entry++) begin
-      if (batch_active && batch[entry] && rq_pending[entry] && batch_free_bank[rq_bank[entry]]) begin
-        batch_bank[rq_bank[entry]] = 1'b1;
-        if (rq_row_hit[entry]) batch_hit_bank[rq_bank[entry]] = 1'b1;
-      end
-    end
-  end
+  eph_sched_batch #(
+      .CFG(CFG)
+  ) u_batch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rq_pending(rq_pending),
+      .rq_addr(rq_addr),
+      .rq_row_hit(rq_row_hit),
+      .rq_older(rq_older),
+      .rq_due(rq_due),
+      .rq_age(rq_age),
+      .rq_bank(rq_bank),
+      .mode(mode),
+      .batch_form(batch_form),
+      .batch_drop(batch_drop),
+      .batch_size(batch_size),
+      .col_issue_valid(col_issue_valid),
+      .col_issue(col_issue),
+      .ref_req(ref_req),
+      .ref_valid(ref_valid),
+      .ref_pending_index(ref_pending_index),
+      .ref_soft_index(ref_soft_index),
+      .wq_hit_bank(wq_hit_bank),
+      .scrub_phase(scrub_phase),
+      .scrub_due(scrub_due),
+      .capture_index_busy(capture_index_busy),
+      .capturing(capturing),
+      .capture_next_index(capture_next_index),
+      .scrub_wanted(scrub_wanted),
+      .batch(batch),
+      .batch_bank(batch_bank),
+      .batch_hit_bank(batch_hit_bank),
+      .batch_any(batch_any),
+      .batch_all_hit(batch_all_hit),
+      .batch_index(batch_index),
+      .read_cut(read_cut),
+      .eligible_count(eligible_count),
+      .due_index(due_index),
+      .read_index(read_index),
+      .ref_due_hold(ref_due_hold),
+      .floor_cost(floor_cost),
+      .batch_row_wait(batch_row_wait)
+  );
 
   // ready stage, one per queue
   // only the read entries' banks are used here; the write queue's serve its own ready stage
@@ -343,6 +302,7 @@ module eph_sched_candidates
       .urgent(wq_urgent),
       .first(wq_capture_old),
       .batch('0),
+      .last('0),
       .current(mode_write),
       .block(pwr_hold),
       .owner_here(owner_valid && !owner_read),
@@ -379,9 +339,10 @@ module eph_sched_candidates
       .pending(rq_pending),
       .addr(rq_addr),
       .row_hit(rq_row_hit),
-      .urgent(rq_urgent),
+      .urgent(rq_host_urgent),
       .first('0),
       .batch(batch),
+      .last(last),
       .current(!mode_write),
       .block(pwr_hold),
       .owner_here(owner_valid && owner_read),
@@ -505,6 +466,15 @@ module eph_sched_candidates
     end
   end
 
+  // a queued scrub write-back is not work for the power unit or the refresh unit
+  logic [WqIndexWidth:0] writeback_count;
+
+  if (CFG.ecc != 0) begin : g_writeback
+    assign writeback_count = (WqIndexWidth + 1)'((wq_writeback & wq_pending) != '0);
+  end else begin : g_no_writeback
+    assign writeback_count = '0;
+  end
+
   // summaries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -513,17 +483,9 @@ module eph_sched_candidates
       write_any <= 1'b0;
       write_count <= '0;
       read_any <= 1'b0;
+      host_any <= 1'b0;
       read_due <= 1'b0;
       read_count <= '0;
-      batch_index <= '0;
-      batch_rows_open <= 1'b0;
-      read_cut <= 1'b0;
-      eligible_count <= '0;
-      due_index <= '0;
-      read_index <= '0;
-      ref_due_hold <= 1'b0;
-      capture_depth <= '0;
-      other_depth <= '0;
       index_busy <= '0;
       queues_empty <= 1'b1;
     end else begin
@@ -532,77 +494,37 @@ module eph_sched_candidates
       write_any <= |wq_pending;
       write_count <= wq_count;
       read_any <= |rq_pending;
-      read_due <= |(rq_pending & rq_due);
+      host_any <= |(rq_pending & Host);
+      read_due <= |(rq_pending & rq_due & Host);
       begin
-        logic [RqIndexWidth:0] count;
+        logic [RqCountWidth-1:0] count;
         count = '0;
         for (int entry = 0; entry < RqDepth; entry++) begin
-          count += (RqIndexWidth + 1)'(rq_pending[entry]);
+          count += RqCountWidth'(rq_pending[entry] && Host[entry]);
         end
         read_count <= count;
       end
       for (int index = 0; index < BanksPerGroup; index++) begin
         logic busy;
-        logic batched;
         busy = 1'b0;
-        batched = 1'b0;
         for (int entry = 0; entry < WqDepth; entry++) begin
           busy |= wq_pending[entry] && wq_addr[entry].bank == BankIndexBits'(index);
         end
         for (int entry = 0; entry < RqDepth; entry++) begin
           busy |= (rq_pending[entry] || rq_blocked[entry]) &&
               rq_addr[entry].bank == BankIndexBits'(index);
-          batched |= batch[entry] && rq_addr[entry].bank == BankIndexBits'(index);
         end
-        index_busy[index]  <= busy;
-        batch_index[index] <= batch_active && batched;
+        index_busy[index] <= busy;
       end
-      // admission summaries
-      read_cut <= |cut;
-      begin
-        logic [RqIndexWidth:0] count;
-        logic [BanksPerGroup-1:0] due;
-        logic [BanksPerGroup-1:0] waiting;
-        logic [2:0] held_depth;
-        logic [2:0] free_depth;
-        count = '0;
-        due = '0;
-        waiting = '0;
-        held_depth = '0;
-        free_depth = '0;
-        for (int entry = 0; entry < RqDepth; entry++) begin
-          count += (RqIndexWidth + 1)'(eligible[entry]);
-          if (rq_pending[entry]) begin
-            waiting[rq_addr[entry].bank] = 1'b1;
-            if (rq_due[entry] || cut[entry]) due[rq_addr[entry].bank] = 1'b1;
-          end
-          if (eligible[entry]) begin
-            if (write_held_bank[rq_bank[entry]]) held_depth[chain[entry]] = 1'b1;
-            else free_depth[chain[entry]] = 1'b1;
-          end
-        end
-        eligible_count <= count;
-        due_index <= due;
-        read_index <= waiting;
-        ref_due_hold <= ref_valid && !ref_req.all && (due & ref_pending_index) != '0;
-        capture_depth <= held_depth;
-        other_depth <= free_depth;
-      end
-
-      // a chain of batch reads in one bank is ready once its first link hits
-      batch_rows_open <= !batch_form && (batch_bank & ~batch_hit_bank) == '0;
-      queues_empty <= (wq_count == '0) && (rq_count == '0);
+      queues_empty <= (wq_count == writeback_count) && (rq_count == '0);
     end
   end
 
   // ORs of registered bits, off the ready stage's path
   assign write_hit = |write_hits;
-  assign read_hit = |read_hits;
-  assign batch_any = |batch;
-  assign batch_all_hit = batch_any && batch_rows_open;
+  assign read_hit  = |read_hits;
+  assign host_hit  = |(read_hits & Host);
   assign owner_hit = write_owner_hit || read_owner_hit;
-  assign batch_row_wait = batch_active && (batch & rq_pending & ~rq_row_hit) != '0;
-  assign floor_cost = eph_floor_cost(capture_depth, other_depth);
 
 `ifndef SYNTHESIS
   // assertions wait for the first reset, because a random start can break them before it
@@ -625,7 +547,7 @@ module eph_sched_candidates
       rq_urgent_past <= '0;
     end else begin
       wq_urgent_past <= {wq_urgent_past[0], wq_urgent};
-      rq_urgent_past <= {rq_urgent_past[0], rq_urgent};
+      rq_urgent_past <= {rq_urgent_past[0], rq_host_urgent};
     end
   end
 
@@ -633,8 +555,8 @@ module eph_sched_candidates
     logic [WqDepth-1:0] write_counted;
     logic [RqDepth-1:0] read_counted;
     write_counted = wq_urgent & wq_urgent_past[0] & wq_urgent_past[1];
-    read_counted = rq_urgent & rq_urgent_past[0] & rq_urgent_past[1];
-    owner_live = owner_valid && (owner_read ? rq_urgent[owner_entry[RqIndexWidth-1:0]] :
+    read_counted = rq_host_urgent & rq_urgent_past[0] & rq_urgent_past[1];
+    owner_live = owner_valid && (owner_read ? rq_host_urgent[owner_entry[RqIndexWidth-1:0]] :
                                               wq_urgent[owner_entry[WqIndexWidth-1:0]]);
     owner_age = owner_read ? rq_age[owner_entry[RqIndexWidth-1:0]] :
                              wq_age[owner_entry[WqIndexWidth-1:0]];
@@ -665,9 +587,15 @@ module eph_sched_candidates
     $error("owner %s entry %0d age %0d is not the oldest urgent request: entry %0d age %0d",
            owner_read ? "read" : "write", owner_entry, owner_age, older_entry, older_age);
 
-  // a batch read is pending and unblocked
-  eph_sched_batch_pending :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (batch & ~rq_pending) == '0);
+  // the scrub read is never the urgent owner, and at most one write-back is queued
+  eph_sched_scrub_not_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      owner_valid && owner_read |-> !Scrub[owner_entry[RqIndexWidth-1:0]]);
+
+  eph_sched_one_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) CFG.ecc == 0 || $onehot0(
+      wq_writeback
+  ));
 `endif
 
 endmodule

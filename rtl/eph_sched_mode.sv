@@ -22,6 +22,8 @@ module eph_sched_mode
     input logic [WqCountWidth-1:0] write_count,
     input logic read_hit,
     input logic read_any,
+    input logic host_hit,
+    input logic host_any,
     input logic read_due,
     input logic [RqCountWidth-1:0] read_count,
     input logic batch_any,
@@ -40,6 +42,7 @@ module eph_sched_mode
     input logic headroom_low,
     input logic ref_due_hold,
     input logic update_force,
+    input logic scrub_wanted,
 
     // column commands on the DFI
     input logic col_issue_valid,
@@ -54,7 +57,8 @@ module eph_sched_mode
     output logic read_phase_start,
     output logic update_drained,
     output logic [1:0] update_step,
-    output eph_mode_exit_e mode_exit
+    output eph_mode_exit_e mode_exit,
+    output logic scrub_phase
 );
 
   localparam int IdleWidth = $clog2(ModeIdleCycles + 1);
@@ -68,6 +72,7 @@ module eph_sched_mode
   logic current_empty;
   logic admit;
   logic capture_critical;
+  logic host_due;
   logic phase_due;
   logic update_due;
   logic update_done;
@@ -102,8 +107,9 @@ module eph_sched_mode
   assign admit = (read_fit >= RqCountWidth'(batch_min)) && !capture_pressure && !headroom_low &&
       !ref_due_hold;
   assign capture_critical = (write_count >= WqCountWidth'(policy.wm_high)) || capture_pressure;
-  assign phase_due = read_any && eligible_count != '0 && !update_prepare && admit &&
+  assign host_due = host_any && eligible_count != '0 &&
       (read_due || (read_count >= RqCountWidth'(policy.batch_count)) || read_cut);
+  assign phase_due = (host_due || scrub_wanted) && !update_prepare && admit;
 
   // the update's phase takes every eligible read, once wm_low covers them or when forced
   assign update_due = update_state == UpdDrain && eligible_count != '0 && !capture_pressure &&
@@ -122,7 +128,7 @@ module eph_sched_mode
         ModeWrite: begin
           if (phase_due || update_due) exit_next = ExitP1;
           else if (switch_ok && read_hit && !write_any && !update_done) exit_next = ExitW3;
-          else if (switch_ok && read_hit && !update_done &&
+          else if (switch_ok && host_hit && !update_done &&
                    idle_cycles >= IdleWidth'(ModeIdleCycles))
             exit_next = ExitW4;
           else if (switch_ok && urgent_other) exit_next = ExitU;
@@ -202,6 +208,17 @@ module eph_sched_mode
     end
   end
 
+  // a phase that the scrub read alone made due, until the mode returns to Write
+  if (CFG.ecc != 0) begin : g_scrub_phase
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) scrub_phase <= 1'b0;
+      else if (batch_form) scrub_phase <= exit_next == ExitP1 && !host_due && !update_due;
+      else if (mode_next == ModeWrite) scrub_phase <= 1'b0;
+    end
+  end else begin : g_no_scrub_phase
+    assign scrub_phase = 1'b0;
+  end
+
   // Update preparation: Drain from the edge after the request, the update's phase, then Done, in
   // which the drain is reported and no read phase starts. The deadlines bound Drain and Phase.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -217,7 +234,7 @@ module eph_sched_mode
           UpdDrain: begin
             if (batch_form) begin
               update_state <= UpdPhase;
-            end else if (!read_any && write_count <= WqCountWidth'(policy.wm_low)) begin
+            end else if (!host_any && write_count <= WqCountWidth'(policy.wm_low)) begin
               update_state <= UpdDone;
             end
           end
@@ -230,7 +247,7 @@ module eph_sched_mode
         endcase
       end
       update_drained <= update_prepare && update_done && mode_next == mode &&
-          (mode == ModeWrite || (mode == ModeRead && !read_any)) &&
+          (mode == ModeWrite || (mode == ModeRead && !host_any)) &&
           (write_count <= WqCountWidth'(policy.wm_low));
     end
   end
@@ -286,6 +303,11 @@ module eph_sched_mode
   eph_mode_update_one_phase :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       update_done |-> !(exit_next inside {ExitP1, ExitW3, ExitW4}));
+
+  // a phase made due by the scrub read alone forms only while no host read waits
+  eph_mode_scrub_phase_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      exit_next == ExitP1 && !host_due && !update_due |-> scrub_wanted && !host_any);
 
   eph_mode_drained_out_of_prep :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) update_drained |-> mode != ModePrep);

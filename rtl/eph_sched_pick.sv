@@ -4,7 +4,7 @@ module eph_sched_pick
 #(
     parameter eph_cfg_t CFG = EphCfgDefault,
     localparam int WqDepth = CFG.wq_depth,
-    localparam int RqDepth = CFG.rq_depth
+    localparam int RqDepth = eph_rq_entries(CFG)
 ) (
     input logic clk,
     input logic rst_n,

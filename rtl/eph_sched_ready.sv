@@ -18,6 +18,8 @@ module eph_sched_ready
     input logic [Depth-1:0] urgent,
     input logic [Depth-1:0] first,
     input logic [Depth-1:0] batch,
+    // entries that come after every other batch entry
+    input logic [Depth-1:0] last,
 
     input logic current,
     input logic block,
@@ -66,6 +68,9 @@ module eph_sched_ready
   logic [Depth-1:0] urgent_owned;
   logic [Depth-1:0] batch_owned;
   logic [Depth-1:0] ready_hit;
+  logic [Depth-1:0] row_open;
+  logic batch_hit_waits;
+  logic batch_row_waits;
   logic [Depth-1:0] col_cand;
   logic [Depth-1:0][1:0] col_cand_class;
   logic [Depth-1:0] row_cand;
@@ -101,7 +106,16 @@ module eph_sched_ready
       allowed = urgent_owned[entry] ? owner_open : (!batch_owned[entry] || batch_hit_bank[b]);
       ready_hit[entry] = pending[entry] && row_hit[entry] && bank_open[b] && allowed &&
           !ref_urgent_index[index[entry]];
-      timed_hit[entry] = ready_hit[entry] && col_look[b];
+    end
+  end
+
+  // a last entry takes its column command only while no other batch entry is a ready hit
+  assign batch_hit_waits = (ready_hit & batch & ~last) != '0;
+
+  always_comb begin
+    for (int entry = 0; entry < Depth; entry++) begin
+      timed_hit[entry] = ready_hit[entry] && col_look[bank[entry]] &&
+          !(last[entry] && batch_hit_waits);
       col_cand[entry] = !block && current && timed_hit[entry];
       if (urgent[entry]) col_cand_class[entry] = ClassUrgent;
       else if (first[entry]) col_cand_class[entry] = ClassReserved;
@@ -120,18 +134,18 @@ module eph_sched_ready
       act_ok = !bank_open[b] && act_look[b] && !ref_pending_index[index[entry]];
       pre_ok = bank_open[b] && !row_hit[entry] && pre_look[b];
       if (urgent_owned[entry]) begin
-        row_cand[entry] = owner[entry] && (act_ok || pre_ok);
+        row_open[entry] = owner[entry] && (act_ok || pre_ok);
       end else if (batch_owned[entry]) begin
-        row_cand[entry] = pending[entry] && batch[entry] &&
+        row_open[entry] = pending[entry] && batch[entry] &&
             (act_ok || (pre_ok && !batch_hit_bank[b]));
       end else if (current) begin
-        row_cand[entry] = pending[entry] && (act_ok || (pre_ok && !cur_hit_bank[b]));
+        row_open[entry] = pending[entry] && (act_ok || (pre_ok && !cur_hit_bank[b]));
       end else begin
         // hits of this queue hold their row too, or two such requests close each other's rows
-        row_cand[entry] = pending[entry] && !cur_used_bank[b] &&
+        row_open[entry] = pending[entry] && !cur_used_bank[b] &&
             (act_ok || (pre_ok && !hit_bank[b]));
       end
-      if (block) row_cand[entry] = 1'b0;
+      if (block) row_open[entry] = 1'b0;
 
       if (urgent[entry]) row_cand_class[entry] = ClassUrgent;
       else if (batch_owned[entry] || first[entry]) row_cand_class[entry] = ClassReserved;
@@ -139,6 +153,10 @@ module eph_sched_ready
       else row_cand_class[entry] = ClassOther;
     end
   end
+
+  // a last entry's PRE and ACT wait for a cycle without a row command of another batch entry
+  assign batch_row_waits = (row_open & batch & ~last) != '0;
+  assign row_cand = row_open & ~(last &{Depth{batch_row_waits}});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,6 +203,16 @@ module eph_sched_ready
   // at most one owner per bank
   eph_ready_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (urgent_owned & batch_owned) == '0);
+
+  // a last entry's RD never while another batch entry is a ready hit, and its PRE or ACT never
+  // beside another batch entry's row command
+  eph_ready_last_column :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (col_cand & last) != '0 |-> (ready_hit & batch & ~last) == '0);
+
+  eph_ready_last_row :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (row_cand & last) != '0 |-> (row_cand & batch & ~last) == '0);
 `endif
 
 endmodule

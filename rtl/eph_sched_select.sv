@@ -2,7 +2,8 @@ module eph_sched_select #(
     parameter int unsigned Depth = 64,
     parameter int unsigned ClassBits = 1,
     localparam int unsigned Block = (Depth >= 16) ? 16 : Depth,
-    localparam int unsigned Blocks = Depth / Block
+    localparam int unsigned Blocks = (Depth + Block - 1) / Block,
+    localparam int unsigned Span = Blocks * Block
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,7 +27,9 @@ module eph_sched_select #(
   logic [ClassBits-1:0] top_class;
   logic [Depth-1:0] top_cand;
   logic [Depth-1:0][Blocks-1:0] partial;
+  logic [Span-1:0] top_span;
 
+  // a depth that is not a multiple of the block leaves the last block short
   always_comb begin
     open_cand = cand & ~mask;
     for (int unsigned cls = 0; cls < Classes; cls++) begin
@@ -42,9 +45,12 @@ module eph_sched_select #(
     for (int entry = 0; entry < Depth; entry++) begin
       top_cand[entry] = open_cand[entry] && cand_class[entry] == top_class;
     end
+    top_span = Span'(top_cand);
     for (int entry = 0; entry < Depth; entry++) begin
+      logic [Span-1:0] older_span;
+      older_span = Span'(older[entry]);
       for (int unsigned block = 0; block < Blocks; block++) begin
-        partial[entry][block] = |(top_cand[block*Block+:Block] & older[entry][block*Block+:Block]);
+        partial[entry][block] = |(top_span[block*Block+:Block] & older_span[block*Block+:Block]);
       end
     end
   end

@@ -4,9 +4,10 @@ module eph_scheduler
 #(
     parameter eph_cfg_t CFG = EphCfgDefault,
     localparam int WqDepth = CFG.wq_depth,
-    localparam int RqDepth = CFG.rq_depth,
+    localparam int RqDepth = eph_rq_entries(CFG),
     localparam int WqIndexWidth = $clog2(CFG.wq_depth),
-    localparam int RqIndexWidth = $clog2(CFG.rq_depth)
+    localparam int RqIndexWidth = $clog2(RqDepth),
+    localparam int RqCountWidth = $clog2(CFG.rq_depth) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,7 +33,14 @@ module eph_scheduler
     input logic [RqDepth-1:0] rq_urgent,
     input logic [RqDepth-1:0] rq_due,
     input logic [RqDepth-1:0][CFG.age_width-1:0] rq_age,
-    input logic [RqIndexWidth:0] rq_count,
+    input logic [RqCountWidth-1:0] rq_count,
+
+    // scrub read and write-back, used on the ECC build only
+    input logic [WqDepth-1:0] wq_writeback,
+    input logic scrub_due,
+    input logic [BanksPerGroup-1:0] capture_index_busy,
+    input logic capturing,
+    input logic [BankIndexBits-1:0] capture_next_index,
 
     // mode machine
     input logic capture_pressure,
@@ -86,11 +94,13 @@ module eph_scheduler
   logic switch_ok;
   logic batch_form;
   logic batch_drop;
-  logic [RqIndexWidth:0] batch_size;
+  logic [RqCountWidth-1:0] batch_size;
+  logic scrub_phase;
+  logic scrub_wanted;
   logic read_cut;
-  logic [RqIndexWidth:0] eligible_count;
-  logic [RqIndexWidth:0] read_fit;
-  logic [RqIndexWidth:0] update_fit;
+  logic [RqCountWidth-1:0] eligible_count;
+  logic [RqCountWidth-1:0] read_fit;
+  logic [RqCountWidth-1:0] update_fit;
   logic ref_due_hold;
   logic [5:0] floor_cost;
   // the exit taken at each switch, read by the testbenches
@@ -174,8 +184,10 @@ module eph_scheduler
   logic [WqIndexWidth:0] write_count;
   logic read_hit;
   logic read_any;
+  logic host_hit;
+  logic host_any;
   logic read_due;
-  logic [RqIndexWidth:0] read_count;
+  logic [RqCountWidth-1:0] read_count;
   logic batch_any;
   logic batch_all_hit;
   logic owner_valid;
@@ -207,10 +219,16 @@ module eph_scheduler
       .rq_due(rq_due),
       .rq_age(rq_age),
       .rq_count(rq_count),
+      .wq_writeback(wq_writeback),
+      .scrub_due(scrub_due),
+      .capture_index_busy(capture_index_busy),
+      .capturing(capturing),
+      .capture_next_index(capture_next_index),
       .mode(mode),
       .batch_form(batch_form),
       .batch_drop(batch_drop),
       .batch_size(batch_size),
+      .scrub_phase(scrub_phase),
       .col_issue_valid(col_issue_valid),
       .col_issue(col_issue),
       .bank_open(bank_open),
@@ -251,8 +269,11 @@ module eph_scheduler
       .write_count(write_count),
       .read_hit(read_hit),
       .read_any(read_any),
+      .host_hit(host_hit),
+      .host_any(host_any),
       .read_due(read_due),
       .read_count(read_count),
+      .scrub_wanted(scrub_wanted),
       .batch_any(batch_any),
       .batch_all_hit(batch_all_hit),
       .owner_valid(owner_valid),
@@ -272,7 +293,8 @@ module eph_scheduler
       .batch_row_wait(batch_row_wait)
   );
 
-  assign read_waiting = read_any;
+  // the scrub read is not a waiting read for refresh or the fill
+  assign read_waiting = host_any;
   assign read_phase = mode != ModeWrite;
 
   eph_sched_admit #(
@@ -301,8 +323,11 @@ module eph_scheduler
       .write_count(write_count),
       .read_hit(read_hit),
       .read_any(read_any),
+      .host_hit(host_hit),
+      .host_any(host_any),
       .read_due(read_due),
       .read_count(read_count),
+      .scrub_wanted(scrub_wanted),
       .batch_any(batch_any),
       .batch_all_hit(batch_all_hit),
       .owner_valid(owner_valid),
@@ -328,7 +353,8 @@ module eph_scheduler
       .read_phase_start(read_phase_start),
       .update_drained(update_drained),
       .update_step(update_step),
-      .mode_exit(mode_exit)
+      .mode_exit(mode_exit),
+      .scrub_phase(scrub_phase)
   );
 
   // select 1 and 2
@@ -420,7 +446,10 @@ module eph_scheduler
   // Bounds. A ready hit is counted only while nothing holds the bus, its bank index has no
   // refresh request and no batch read waits for its row. Its timers are met when the timing
   // engine's readiness allows its column command.
+  localparam logic [RqDepth-1:0] Scrub = (CFG.ecc != 0) ? {1'b1, (RqDepth - 1)'(0)} : '0;
+
   logic dfi_idle;
+  logic [RqDepth-1:0] rq_host_urgent;
   logic [WqDepth-1:0] wq_free_hit;
   logic [RqDepth-1:0] rq_free_hit;
   logic hit_waits;
@@ -433,14 +462,20 @@ module eph_scheduler
   logic column_seen;
   int unsigned switch_age;
 
+  // the scrub read is never urgent
+  assign rq_host_urgent = rq_urgent & ~Scrub;
+
   always_comb begin
     dfi_idle = 1'b1;
     for (int phase = 0; phase < DfiPhases; phase++) dfi_idle &= dfi_cmd[phase].cmd == CmdNop;
     for (int entry = 0; entry < WqDepth; entry++) begin
       wq_free_hit[entry] = wq_timed_hit[entry] && !ref_pending_index[wq_addr[entry].bank];
     end
+    // In Write the scrub read's hit switches the mode only through W3 or its own phase, so a
+    // stalled write phase may leave it waiting.
     for (int entry = 0; entry < RqDepth; entry++) begin
-      rq_free_hit[entry] = rq_timed_hit[entry] && !ref_pending_index[rq_addr[entry].bank];
+      rq_free_hit[entry] = rq_timed_hit[entry] && !ref_pending_index[rq_addr[entry].bank] &&
+          !(mode_write && Scrub[entry]);
     end
     // A switch's target hit can be closed by a refresh before the phase's first column command;
     // the phase then cannot end before that command, which waits for the refresh (tRFCsb or
@@ -448,11 +483,11 @@ module eph_scheduler
     hit_waits = !hold && !pwr_hold && !pwr_valid && (wq_free_hit != '0 || rq_free_hit != '0) &&
         !(!switch_ok && (ref_valid || refresh_recent != 0)) && !batch_row_wait;
     urgent_waits = !hold && !pwr_hold && !pwr_valid &&
-        (mode_write ? (wq_free_hit & wq_urgent) != '0 : (rq_free_hit & rq_urgent) != '0);
+        (mode_write ? (wq_free_hit & wq_urgent) != '0 : (rq_free_hit & rq_host_urgent) != '0);
     // a column command counts as urgent if it was picked as urgent or its request is urgent now
     urgent_issued = col_issue_valid && col_issue.write == mode_write && (col_issue_urgent ||
         (col_issue.write ? wq_urgent[col_issue.entry[WqIndexWidth-1:0]] :
-                           rq_urgent[col_issue.entry[RqIndexWidth-1:0]]));
+                           rq_host_urgent[col_issue.entry[RqIndexWidth-1:0]]));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
