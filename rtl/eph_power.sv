@@ -18,6 +18,7 @@ module eph_power
     input logic data_quiet,
     input logic update_busy,
     input logic ctrl_due,
+    input logic scrub_busy,
 
     // refresh account
     input  logic refresh_owed,
@@ -63,6 +64,8 @@ module eph_power
   logic [ExitWidth-1:0] exit_wait;
 
   logic capture_quiet;
+  logic scrub_tail;
+  logic scrub_active;
   logic work;
   logic wanted;
   logic withdraw;
@@ -74,11 +77,20 @@ module eph_power
   logic [ExitWidth-1:0] txs_cycles;
   eph_cmd_e placed_cmd;
 
+  // A scrub line is not work, and neither is its data, which may still be on its way after the
+  // line ends. Entry waits for both instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_tail <= 1'b0;
+    else scrub_tail <= scrub_active && !data_quiet;
+  end
+
+  assign scrub_active = scrub_busy || scrub_tail;
+
   // Only work clears the idle count. A controller update due wakes the bus but keeps the count,
   // so the state is entered again after it, and an update in progress only holds the count.
   assign capture_quiet = capture_state inside {CapIdle, CapDone};
   assign work = !capture_quiet || !init_done || init_active || !queues_empty || !axi_idle ||
-      !data_quiet;
+      !(data_quiet || scrub_active);
   assign wanted = work || ctrl_due;
   assign idle = !wanted && !update_busy;
 
@@ -94,8 +106,8 @@ module eph_power
 
   assign pd_enabled = policy.idle_pd != '0;
   assign sr_enabled = policy.idle_sr != '0;
-  assign pd_due = idle && pd_enabled && (idle_count >= policy.idle_pd);
-  assign sr_due = idle && sr_enabled && (idle_count >= policy.idle_sr);
+  assign pd_due = idle && !scrub_active && pd_enabled && (idle_count >= policy.idle_pd);
+  assign sr_due = idle && !scrub_active && sr_enabled && (idle_count >= policy.idle_sr);
 
   // The exit command may take slot 3, and the init player starts at slot 0, so the exit
   // spacing is rounded up by one slot more than the division needs.
@@ -105,7 +117,8 @@ module eph_power
   // An entry request is withdrawn when the block stops being idle before its command is placed.
   // The scheduler may have placed it in the cycle of the withdrawal, so a done in the next cycle
   // still completes the entry and the exit follows.
-  assign withdraw = !pwr_done && (!idle || ((state == PwrPdEntry) ? !pd_enabled : !sr_enabled)) &&
+  assign withdraw = !pwr_done &&
+      (!idle || scrub_busy || ((state == PwrPdEntry) ? !pd_enabled : !sr_enabled)) &&
       ((state == PwrPdEntry) || ((state == PwrSrEntry) && sre_requested));
 
   // state machine
@@ -139,7 +152,7 @@ module eph_power
         PwrPdEntry: begin
           if (pwr_done) begin
             state <= PwrPowerDown;
-          end else if (!idle || !pd_enabled) begin
+          end else if (!idle || scrub_busy || !pd_enabled) begin
             state <= PwrActive;
           end
         end
@@ -166,7 +179,7 @@ module eph_power
           end else if (!idle || !sr_enabled) begin
             state <= PwrActive;
             sre_requested <= 1'b0;
-          end else if (refresh_settled) begin
+          end else if (refresh_settled && !scrub_active) begin
             sre_requested <= 1'b1;
           end
         end
@@ -298,6 +311,11 @@ module eph_power
       pwr_valid && !pwr_done |=> (pwr_valid && $stable(pwr_cmd)) || (late_cmd == $past(pwr_cmd)));
   eph_power_withdraw_entry_only :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) late_cmd inside {CmdNop, CmdPde, CmdSre});
+  // power-down and self-refresh are requested only once a scrub line has ended
+  eph_power_entry_after_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $rose(entry_request) |-> !$past(scrub_busy));
+
   eph_power_work_cancels_entry :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (state inside {PwrPdEntry, PwrSrEntry}) && work && !pwr_done |=> state == PwrActive);
