@@ -9,6 +9,8 @@ module eph_sched_mode_formal
     input logic [2:0] write_count,
     input logic read_hit,
     input logic read_any,
+    input logic host_hit,
+    input logic host_any,
     input logic read_due,
     input logic [2:0] read_count,
     input logic batch_any,
@@ -25,6 +27,7 @@ module eph_sched_mode_formal
     input logic headroom_low,
     input logic ref_due_hold,
     input logic update_force,
+    input logic scrub_wanted,
     input logic col_issue_valid,
     input logic col_issue_write,
     input logic [2:0] wm_low,
@@ -48,7 +51,7 @@ module eph_sched_mode_formal
       init_depth: 4,
       tag_width: 2,
       age_width: 4,
-      ecc: 0,
+      ecc: 1,
       rmw_max: 4
   };
 
@@ -76,6 +79,7 @@ module eph_sched_mode_formal
   logic read_phase_start;
   logic update_drained;
   eph_mode_exit_e mode_exit;
+  logic scrub_phase;
 
   eph_sched_mode #(
       .CFG(Small)
@@ -89,6 +93,8 @@ module eph_sched_mode_formal
       .write_count(write_count),
       .read_hit(read_hit),
       .read_any(read_any),
+      .host_hit(host_hit),
+      .host_any(host_any),
       .read_due(read_due),
       .read_count(read_count),
       .batch_any(batch_any),
@@ -105,6 +111,7 @@ module eph_sched_mode_formal
       .headroom_low(headroom_low),
       .ref_due_hold(ref_due_hold),
       .update_force(update_force),
+      .scrub_wanted(scrub_wanted),
       .col_issue_valid(col_issue_valid),
       .col_issue_write(col_issue_write),
       .mode(mode),
@@ -116,7 +123,8 @@ module eph_sched_mode_formal
       .read_phase_start(read_phase_start),
       .update_drained(update_drained),
       .update_step(update_step),
-      .mode_exit(mode_exit)
+      .mode_exit(mode_exit),
+      .scrub_phase(scrub_phase)
   );
 
   // consistent summaries and a legal policy held constant
@@ -138,18 +146,21 @@ module eph_sched_mode_formal
     assume (write_any == (write_count != 0));
     assume (write_count <= 3'd4);
     assume (!read_hit || read_any || batch_any);
-    assume (!read_due || read_any);
-    assume (read_any == (read_count != 0));
+    assume (!host_hit || read_hit);
+    assume (!host_any || read_any);
+    assume (!read_due || host_any);
+    assume (host_any == (read_count != 0));
+    assume (!scrub_wanted || (read_any && !host_any));
     assume (read_count <= 3'd4);
     assume (!batch_any || read_any);
     assume (!batch_all_hit || batch_any);
     assume (!owner_hit || owner_valid);
-    assume (!(owner_valid && owner_read) || read_any);
+    assume (!(owner_valid && owner_read) || host_any);
     assume (!(owner_valid && !owner_read) || write_any);
-    assume (!(owner_hit && owner_read) || read_hit);
+    assume (!(owner_hit && owner_read) || host_hit);
     assume (!(owner_hit && !owner_read) || write_hit);
     assume (eligible_count <= read_count);
-    assume (!read_cut || read_any);
+    assume (!read_cut || host_any);
     assume (read_fit <= 3'd4 && update_fit <= 3'd4);
     assume (wm_low < wm_high && wm_high <= 3'd4 && batch_count != 0 && batch_min <= 3'd4);
     if (!in_reset) begin
@@ -169,6 +180,7 @@ module eph_sched_mode_formal
   logic column_between;
   logic [6:0] since_switch;
   logic due_prev;
+  logic host_any_prev;
   logic update_due_prev;
   logic allowed_prev;
   logic done_write_prev;
@@ -201,6 +213,7 @@ module eph_sched_mode_formal
       column_between <= 1'b1;
       since_switch <= '1;
       due_prev <= 1'b0;
+      host_any_prev <= 1'b0;
       update_due_prev <= 1'b0;
       allowed_prev <= 1'b0;
       done_write_prev <= 1'b0;
@@ -229,8 +242,9 @@ module eph_sched_mode_formal
 
       // an admitted due read phase, a cut read included, or the update's phase, in Write with
       // nothing holding the machine
-      due_prev <= mode == ModeWrite && !held && read_any && eligible_count != 0 &&
-          (read_due || read_count >= batch_count || read_cut) && !update_prepare && admitted;
+      due_prev <= mode == ModeWrite && !held && (scrub_wanted || host_any && eligible_count != 0 &&
+          (read_due || read_count >= batch_count || read_cut)) && !update_prepare && admitted;
+      host_any_prev <= host_any;
       update_due_prev <= mode == ModeWrite && !held && update_ready;
       allowed_prev <= p1_allowed;
       done_write_prev <= update_prepare && update_step == 2'd3 && mode == ModeWrite && !held &&
@@ -274,6 +288,9 @@ module eph_sched_mode_formal
       else if (form_prev) assert (size_prev == '1);
       // Done takes no read phase unless an urgent read forces one
       if (done_write_prev) assert (mode == ModeWrite);
+      // a phase of the scrub read alone starts only while no host read waits, and ends with it
+      if (read_phase_start && scrub_phase) assert (!host_any_prev);
+      if (scrub_phase) assert (mode != ModeWrite);
       // Prep bound
       if (prep_over_prev) assert (mode != ModePrep);
       assert (critical_wait <= 7'(ModeIdleCycles + 1));
