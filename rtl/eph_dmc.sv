@@ -85,7 +85,7 @@ module eph_dmc
   localparam int TsWidth = CFG.ts_width;
   localparam int WqDepth = CFG.wq_depth;
   localparam int WqIndexWidth = $clog2(CFG.wq_depth);
-  localparam int RqIndexWidth = $clog2(eph_rq_entries(CFG));
+  localparam int RqIndexWidth = $clog2(CFG.rq_depth);
   localparam int SlotWidth = $clog2(CFG.ret_depth);
   localparam int RqEntries = eph_rq_entries(CFG);
   localparam int MergeSlots = eph_merge_slots(CFG);
@@ -692,6 +692,8 @@ module eph_dmc
       .read_waiting(read_waiting),
       .scrub_due(scrub_due),
       .capture_next_index(capture_next_index),
+      .capture_index_busy(capture_index_busy),
+      .capturing(capture_en),
       .wq_writeback(wq_writeback),
       .dfi_cmd(sched_cmd),
       .evt(sched_evt)
