@@ -18,13 +18,15 @@ FOUR_STATE_TESTS ?= register_smoke worked_example full_capture random_traffic pd
 
 .PHONY: elab synth synth-units pnr pnr-report equiv equiv-routed gate test-4state
 
-# elab: no latch, loop, undriven or multiply driven net in either build
+# elab: no latch, loop, undriven or multiply driven net in any build, with and without ECC
 elab:
 	@command -v $(GATESYN) > /dev/null || { echo "elab: $(GATESYN) not found"; exit 1; }
 	mkdir -p $(BUILD)/elab
 	$(GATESYN) lint --top eph_dmc --rules chip --no-latches -f $(RTL_F) > $(BUILD)/elab/flops.log 2>&1 || { cat $(BUILD)/elab/flops.log; exit 1; }
 	$(GATESYN) lint --top eph_dmc --rules chip --no-latches $(MACRO_BOXES) -f $(RTL_MACRO_F) -f $(MACRO_MODELS_F) > $(BUILD)/elab/macros.log 2>&1 || { cat $(BUILD)/elab/macros.log; exit 1; }
-	@echo "elab: both builds clean"
+	$(GATESYN) lint --top eph_dmc --rules chip --no-latches -DEPH_ECC_BUILD -f $(RTL_F) > $(BUILD)/elab/ecc_flops.log 2>&1 || { cat $(BUILD)/elab/ecc_flops.log; exit 1; }
+	$(GATESYN) lint --top eph_dmc --rules chip --no-latches -DEPH_ECC_BUILD $(MACRO_BOXES) -f $(RTL_MACRO_F) -f $(MACRO_MODELS_F) > $(BUILD)/elab/ecc_macros.log 2>&1 || { cat $(BUILD)/elab/ecc_macros.log; exit 1; }
+	@echo "elab: all four builds clean"
 
 # synth: full-size design at the slow corner, then each unit alone
 SYNTH_UNITS := eph_ingress eph_merger eph_trace_buffer eph_axi_port eph_write_queue eph_read_queue \
