@@ -1,7 +1,7 @@
 module eph_rmw_track
   import eph_pkg::*;
 #(
-    parameter eph_cfg_t CFG = EphCfgEcc,
+    parameter eph_cfg_t CFG = EphCfgBuild,
     parameter type rq_req_t = eph_rq_req_t
 ) (
     input logic clk,

@@ -1,7 +1,7 @@
 module eph_write_queue
   import eph_pkg::*;
 #(
-    parameter eph_cfg_t CFG = EphCfgDefault,
+    parameter eph_cfg_t CFG = EphCfgBuild,
     parameter type wq_req_t = eph_wq_req_t,
     parameter type rq_req_t = eph_rq_req_t,
     parameter type wr_done_t = eph_wr_done_t
