@@ -322,6 +322,7 @@ module eph_write_queue
     logic insert_blocked;
     logic [SlotWidth-1:0] alloc_slot;
     logic [Depth-1:0] slot_filled;
+    logic [(1<<SlotWidth)-1:0] filled_padded;
 
     // The write-back is taken only in a cycle in which capture does not wait, so cap_valid
     // selects between the two ahead of the port pick.
@@ -379,9 +380,12 @@ module eph_write_queue
       end
     end
 
+    // padded, so that no slot number reads past the end
+    assign filled_padded = (1 << SlotWidth)'(merge_filled);
+
     always_comb begin
       for (int i = 0; i < Depth; i++) begin
-        slot_filled[i] = merge_filled[ent_merge_slot[i]];
+        slot_filled[i] = filled_padded[ent_merge_slot[i]];
         merge_wait[i]  = ent_merge[i] && !slot_filled[i];
       end
     end
