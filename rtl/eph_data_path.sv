@@ -68,6 +68,7 @@ module eph_data_path
     input logic [$clog2(CFG.ret_depth)-1:0] ret_read_slot,
     output logic [LineBits-1:0] ret_read_data,
     output logic [1:0] ret_read_error,
+    output logic write_quiet,
     output logic quiet
 );
 
@@ -189,6 +190,7 @@ module eph_data_path
   assign wdb_read_dfi = fetch_en;
   assign wdb_read_entry = fetch_en ? fetch_entry : copy_entry;
 
+  assign write_quiet = write_idle;
   assign quiet = write_idle && read_idle;
 
 `ifndef SYNTHESIS
