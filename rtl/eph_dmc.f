@@ -14,6 +14,8 @@ rtl/eph_merge_node.sv
 rtl/eph_merger.sv
 rtl/eph_commit_tracker.sv
 rtl/eph_trace_buffer.sv
+rtl/eph_fill.sv
+rtl/eph_scrub.sv
 rtl/eph_axi_decode.sv
 rtl/eph_axi_read.sv
 rtl/eph_axi_write.sv
@@ -22,6 +24,7 @@ rtl/eph_addr_map.sv
 rtl/eph_age_matrix.sv
 rtl/eph_insert_row_hit.sv
 rtl/eph_queue_status.sv
+rtl/eph_rmw_track.sv
 rtl/eph_write_queue.sv
 rtl/eph_read_queue.sv
 rtl/eph_slot_place.sv
@@ -30,6 +33,7 @@ rtl/eph_sched_pkg.sv
 rtl/eph_bank_table.sv
 rtl/eph_sched_ready.sv
 rtl/eph_sched_oldest.sv
+rtl/eph_sched_batch.sv
 rtl/eph_sched_candidates.sv
 rtl/eph_sched_select.sv
 rtl/eph_sched_queue_pick.sv
@@ -44,9 +48,11 @@ rtl/eph_phy_update.sv
 rtl/eph_init_seq.sv
 rtl/eph_merge_buffer.sv
 rtl/eph_write_data_path.sv
+rtl/eph_read_ecc_event.sv
 rtl/eph_read_data_path.sv
 rtl/eph_data_path.sv
 rtl/eph_settings.sv
 rtl/eph_counters.sv
+rtl/eph_ecc_regs.sv
 rtl/eph_regs.sv
 rtl/eph_dmc.sv
