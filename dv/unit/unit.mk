@@ -39,6 +39,23 @@ test-unit-scheduler: unit-scheduler
 
 test-unit: test-unit-scheduler
 
+.PHONY: unit-scheduler-ecc test-unit-scheduler-ecc
+
+# the same testbench on the ECC build, with the scrub read's cases
+unit-scheduler-ecc:
+	mkdir -p $(BUILD)/unit/scheduler_ecc
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -O2 -CFLAGS -O1 --build-jobs $(JOBS) $(VLT_WAIVERS) \
+	  +define+EPH_ECC_BUILD --top-module tb_eph_scheduler -f dv/unit/scheduler/tb.f \
+	  -Mdir $(BUILD)/unit/scheduler_ecc/obj -o ../tb_eph_scheduler > $(BUILD)/unit/scheduler_ecc/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/scheduler_ecc/build.log; exit 1; }
+
+test-unit-scheduler-ecc: unit-scheduler-ecc
+	@$(BUILD)/unit/scheduler_ecc/tb_eph_scheduler $(RUN_ARGS) > $(BUILD)/unit/scheduler_ecc/run.log 2>&1 \
+	  && grep -q "^PASS" $(BUILD)/unit/scheduler_ecc/run.log && echo "tb_eph_scheduler (ECC build): pass" \
+	  || { tail -20 $(BUILD)/unit/scheduler_ecc/run.log; echo "tb_eph_scheduler (ECC build): FAIL"; exit 1; }
+
+test-unit: test-unit-scheduler-ecc
+
 .PHONY: unit-timing test-unit-timing
 
 unit-timing:

@@ -3,11 +3,15 @@
 module tb_eph_scheduler;
   import eph_pkg::*;
 
-  localparam eph_cfg_t CFG = EphCfgDefault;
+  localparam eph_cfg_t CFG = EphCfgBuild;
   localparam int WqDepth = CFG.wq_depth;
+  // host reads take the first RqDepth entries; on the ECC build the scrub read is the last entry
   localparam int RqDepth = CFG.rq_depth;
+  localparam int RqEntries = eph_rq_entries(CFG);
+  localparam int ScrubEntry = (CFG.ecc != 0) ? RqEntries - 1 : -1;
   localparam int WqIndexWidth = $clog2(WqDepth);
-  localparam int RqIndexWidth = $clog2(RqDepth);
+  localparam int RqIndexWidth = $clog2(RqEntries);
+  localparam int RqCountWidth = $clog2(RqDepth) + 1;
   localparam int Never = -100000;
   localparam int AgeMax = (1 << CFG.age_width) - 1;
   // an issued write keeps its entry, and its place in the age matrix, until its data has left
@@ -32,19 +36,24 @@ module tb_eph_scheduler;
   logic [WqDepth-1:0] wq_capture_old;
   logic [WqDepth-1:0][CFG.age_width-1:0] wq_age;
   logic [WqIndexWidth:0] wq_count;
-  logic [RqDepth-1:0] rq_pending;
-  logic [RqDepth-1:0] rq_blocked;
-  eph_dram_addr_t [RqDepth-1:0] rq_addr;
-  logic [RqDepth-1:0] rq_row_hit;
-  logic [RqDepth-1:0][RqDepth-1:0] rq_older;
-  logic [RqDepth-1:0] rq_urgent;
-  logic [RqDepth-1:0] rq_due;
-  logic [RqDepth-1:0][CFG.age_width-1:0] rq_age;
-  logic [RqIndexWidth:0] rq_count;
+  logic [RqEntries-1:0] rq_pending;
+  logic [RqEntries-1:0] rq_blocked;
+  eph_dram_addr_t [RqEntries-1:0] rq_addr;
+  logic [RqEntries-1:0] rq_row_hit;
+  logic [RqEntries-1:0][RqEntries-1:0] rq_older;
+  logic [RqEntries-1:0] rq_urgent;
+  logic [RqEntries-1:0] rq_due;
+  logic [RqEntries-1:0][CFG.age_width-1:0] rq_age;
+  logic [RqCountWidth-1:0] rq_count;
   logic [WqDepth-1:0] wq_urgent_next;
   logic [WqDepth-1:0] wq_capture_old_next;
-  logic [RqDepth-1:0] rq_urgent_next;
-  logic [RqDepth-1:0] rq_due_next;
+  logic [RqEntries-1:0] rq_urgent_next;
+  logic [RqEntries-1:0] rq_due_next;
+  logic [WqDepth-1:0] wq_writeback;
+  logic scrub_due;
+  logic [BanksPerGroup-1:0] capture_index_busy;
+  logic capturing;
+  logic [BankIndexBits-1:0] capture_next_index;
 
   logic col_issue_valid;
   eph_col_issue_t col_issue;
@@ -112,6 +121,11 @@ module tb_eph_scheduler;
       .rq_due(rq_due),
       .rq_age(rq_age),
       .rq_count(rq_count),
+      .wq_writeback(wq_writeback),
+      .scrub_due(scrub_due),
+      .capture_index_busy(capture_index_busy),
+      .capturing(capturing),
+      .capture_next_index(capture_next_index),
       .capture_pressure(capture_pressure),
       .capture_headroom_low(capture_headroom_low),
       .update_prepare(update_prepare),
@@ -175,10 +189,11 @@ module tb_eph_scheduler;
     int col;
     int id;
     bit capture;
+    bit scrub;
   } insert_t;
 
   entry_t wq[WqDepth];
-  entry_t rq[RqDepth];
+  entry_t rq[RqEntries];
   insert_t inserts[$];
   int next_seq;
   int next_id;
@@ -222,8 +237,8 @@ module tb_eph_scheduler;
     end
     wq_count = (WqIndexWidth + 1)'(count);
     count = 0;
-    for (int i = 0; i < RqDepth; i++) begin
-      for (int j = 0; j < RqDepth; j++) begin
+    for (int i = 0; i < RqEntries; i++) begin
+      for (int j = 0; j < RqEntries; j++) begin
         rq_older[i][j] = rq[i].valid && rq[j].valid && rq[j].seq < rq[i].seq;
       end
       rq_pending[i] = rq[i].valid;
@@ -231,11 +246,11 @@ module tb_eph_scheduler;
       rq_addr[i] = pack_addr(rq[i].bank, rq[i].row, rq[i].col);
       rq_row_hit[i] = rq[i].valid && model_open[rq[i].bank] && model_row[rq[i].bank] == rq[i].row;
       rq_urgent_next[i] = rq[i].valid && rq[i].age >= int'(policy.age_cap);
-      rq_due_next[i] = rq[i].valid && rq[i].age >= int'(policy.batch_time);
+      rq_due_next[i] = rq[i].valid && rq[i].age >= int'(policy.batch_time) && i != ScrubEntry;
       rq_age[i] = CFG.age_width'(rq[i].age > AgeMax ? AgeMax : rq[i].age);
-      count += int'(rq[i].valid);
+      count += int'(rq[i].valid && i != ScrubEntry);
     end
-    rq_count = (RqIndexWidth + 1)'(count);
+    rq_count = RqCountWidth'(count);
   end
 
   // the queues register their age flags, so the flags trail pending and age by a cycle
@@ -339,6 +354,10 @@ module tb_eph_scheduler;
           if (!rq[i].valid && slot < 0 && !(seen_col_valid && !seen_col.write &&
                 int'(seen_col.entry) == i))
             slot = i;
+          if (request.scrub) begin
+            slot = (rq[ScrubEntry].valid || (seen_col_valid && !seen_col.write &&
+                                             int'(seen_col.entry) == ScrubEntry)) ? -1 : ScrubEntry;
+          end
           if (slot < 0) begin
             overflow_count++;
             continue;
@@ -375,6 +394,16 @@ module tb_eph_scheduler;
     request.col = col;
     request.id = next_id;
     request.capture = 0;
+    request.scrub = 0;
+    id = next_id;
+    next_id++;
+    inserts.push_back(request);
+  endtask
+
+  // the scrub read, into its own entry
+  task automatic push_scrub(int bank, int row, int col, output int id);
+    insert_t request;
+    request = '{0, bank, row, col, next_id, 0, 1};
     id = next_id;
     next_id++;
     inserts.push_back(request);
@@ -753,6 +782,11 @@ module tb_eph_scheduler;
     init_evt_valid = 1'b0;
     init_evt = '0;
     init_flush = 1'b0;
+    wq_writeback = '0;
+    scrub_due = 1'b0;
+    capture_index_busy = '0;
+    capturing = 1'b0;
+    capture_next_index = '0;
     overflow_count = 0;
     reset_reference();
     step(3);
@@ -1783,6 +1817,7 @@ module tb_eph_scheduler;
   `include "tb_mode_release.svh"
   `include "tb_refresh_in_flight.svh"
   `include "tb_read_service.svh"
+  `include "tb_scrub.svh"
 
   initial begin
     timing = EphTimingDdr5_4800;
@@ -1815,6 +1850,11 @@ module tb_eph_scheduler;
     update_prepare = 1'b0;
     update_force = 1'b0;
     ref_soft_index = '0;
+    wq_writeback = '0;
+    scrub_due = 1'b0;
+    capture_index_busy = '0;
+    capturing = 1'b0;
+    capture_next_index = '0;
     ref_valid = 1'b0;
     ref_req = '0;
     ref_pending_index = '0;
@@ -1859,6 +1899,7 @@ module tb_eph_scheduler;
     test_cut_read();
     test_refsb_trim();
     test_update_steps();
+    if (CFG.ecc != 0) test_scrub();
 
     if (violations != 0) $fatal(1, "%0d violations", violations);
     $display("PASS tb_eph_scheduler: %0d column commands, %0d row commands, 0 violations",

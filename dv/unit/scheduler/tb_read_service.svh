@@ -12,7 +12,7 @@
     for (int i = 0; i < RqDepth; i++)
     for (int j = 0; j < RqDepth; j++)
     if (dut.u_candidates.batch[i] && rq[j].valid && !dut.u_candidates.batch[j] &&
-        rq[j].seq < rq[i].seq && dut.u_candidates.eligible[j])
+        rq[j].seq < rq[i].seq && dut.u_candidates.u_batch.eligible[j])
       return 0;
     return 1;
   endfunction
@@ -102,10 +102,10 @@
     while (!dut.u_mode.batch_form && cycle - start < 40) step();
     step();
     foreach (rq[i])
-    if (rq[i].valid && rq[i].id == ids[3] && (dut.u_candidates.chain[i] != 2'd3 ||
+    if (rq[i].valid && rq[i].id == ids[3] && (dut.u_candidates.u_batch.chain[i] != 2'd3 ||
                                               dut.u_candidates.batch[i]))
       $fatal(1, "chain limit: the fourth read has position %0d, batch %0b",
-             dut.u_candidates.chain[i], dut.u_candidates.batch[i]);
+             dut.u_candidates.u_batch.chain[i], dut.u_candidates.batch[i]);
     if (batch_reads() != 3) $fatal(1, "chain limit: batch of %0d reads", batch_reads());
     drain(4000, "chain limit");
     if (!(issue_cycle[ids[3]] > issue_cycle[ids[2]]))
