@@ -24,6 +24,7 @@ module tb_eph_power;
   logic data_quiet;
   logic update_busy;
   logic ctrl_due;
+  logic scrub_busy;
 
   // refresh unit
   logic refresh_enable;
@@ -117,6 +118,7 @@ module tb_eph_power;
       .data_quiet(data_quiet),
       .update_busy(update_busy),
       .ctrl_due(ctrl_due),
+      .scrub_busy(scrub_busy),
       .refresh_owed(refresh_owed),
       .refresh_settled(refresh_settled),
       .refresh_at_limit(refresh_at_limit),
@@ -245,6 +247,7 @@ module tb_eph_power;
     data_quiet = 1'b1;
     update_busy = 1'b0;
     ctrl_due = 1'b0;
+    scrub_busy = 1'b0;
     capturing = 1'b0;
     capture_index_busy = '0;
   endtask
@@ -778,6 +781,28 @@ module tb_eph_power;
              updates);
   endtask
 
+  // A scrub line and its data neither clear the idle count nor let power-down begin. Entry
+  // follows once the line has ended and its data has passed.
+  task automatic case_scrub_line();
+    longint pde;
+    longint quiet_at;
+    restart(50, 0);
+    wait_cycles(10);
+    scrub_busy = 1'b1;
+    data_quiet = 1'b0;
+    wait_cycles(100);
+    check(count_since(0, CmdPde) == 0, "PDE with a scrub line outstanding");
+    scrub_busy = 1'b0;
+    wait_cycles(10);
+    check(count_since(0, CmdPde) == 0, "PDE with the scrub line's data in flight");
+    check(u_power.idle_count >= 100,
+          $sformatf("idle count %0d after the scrub line", u_power.idle_count));
+    data_quiet = 1'b1;
+    quiet_at = cycle;
+    wait_for(CmdPde, 40, pde);
+    $display("scrub line: idle count kept, PDE %0d cycles after its data passed", pde - quiet_at);
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -796,6 +821,7 @@ module tb_eph_power;
     case_due_and_read_index();
     case_entry_withdrawn();
     case_power_phyupd();
+    case_scrub_line();
     if (errors == 0) $display("PASS tb_eph_power");
     else $display("FAIL tb_eph_power: %0d errors", errors);
     $finish;
