@@ -1,5 +1,5 @@
-# unit testbenches of the merger, the scheduler, the timing engine, power and init, the ECC codec, and the
-# testbench's ECC models
+# unit testbenches of the merger, the scheduler, the timing engine, power and init, the ECC codec, the
+# testbench's ECC models, and scrub and fill
 
 UNIT_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps -O2 -CFLAGS -O1 \
                --build-jobs $(JOBS) $(VLT_WAIVERS)
@@ -118,3 +118,30 @@ test-unit-ecc-model: unit-ecc-model
 	done
 
 test-unit: test-unit-ecc-model
+
+.PHONY: unit-scrub test-unit-scrub
+
+# the scrub unit's line rules and the fill unit, each against stand-ins of the queues
+SCRUB_BENCHES := tb_eph_scrub tb_eph_fill
+SCRUB_SEEDS ?= 1 2 3
+
+unit-scrub:
+	mkdir -p $(BUILD)/unit/scrub
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_scrub -f dv/unit/scrub/tb_scrub.f \
+	  -Mdir $(BUILD)/unit/scrub/scrub_obj -o ../tb_eph_scrub > $(BUILD)/unit/scrub/scrub_build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/scrub/scrub_build.log; exit 1; }
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_fill -f dv/unit/scrub/tb_fill.f \
+	  -Mdir $(BUILD)/unit/scrub/fill_obj -o ../tb_eph_fill > $(BUILD)/unit/scrub/fill_build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/scrub/fill_build.log; exit 1; }
+
+test-unit-scrub: unit-scrub
+	@for bench in $(SCRUB_BENCHES); do \
+	  for seed in $(SCRUB_SEEDS); do \
+	    $(BUILD)/unit/scrub/$$bench +seed=$$seed $(RUN_ARGS) > $(BUILD)/unit/scrub/$$bench.seed$$seed.log 2>&1 \
+	      && grep -q "^PASS" $(BUILD)/unit/scrub/$$bench.seed$$seed.log \
+	      && echo "$$bench seed $$seed: pass" \
+	      || { tail -20 $(BUILD)/unit/scrub/$$bench.seed$$seed.log; echo "$$bench seed $$seed: FAIL"; exit 1; }; \
+	  done; \
+	done
+
+test-unit: test-unit-scrub
