@@ -35,6 +35,7 @@ module eph_scrub
     input logic wb_ready,
     input logic insert_event_valid,
     input eph_burst_addr_t insert_event_addr,
+    // the write queue's release of the scrub's merge slot, at the free of the write-back entry
     input logic wb_release,
 
     // status
