@@ -19,12 +19,15 @@ VLT_WAIVERS := rtl/lint/waivers.vlt
 COV_WAIVERS := dv/coverage.vlt
 COV_POINT_WAIVERS := dv/coverage_waivers.txt
 COVFLAGS := --coverage-line --coverage-user
+# selects the ECC build of the block and the testbench
+ECC_DEFINE := +define+EPH_ECC_BUILD
 # the C++ is built without optimisation: the testbench's generated functions take many minutes at -O1
 VFLAGS := -Wall -Wno-fatal --timing --assert -O2 --x-assign unique --x-initial unique --x-initial-edge \
           --timescale 1ps/1ps --output-split 20000 --output-split-cfuncs 20000 \
           -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --build-jobs $(JOBS)
 
-.PHONY: all check lint test elab model formal synth pnr mutants coverage clean test-unit test-top test-one sim-one sim-build test-long
+.PHONY: all check lint test elab model formal synth pnr mutants coverage clean test-unit test-top test-one sim-one sim-build test-long \
+  sim-build-ecc test-ecc
 
 all: check
 
@@ -42,19 +45,33 @@ lint:
 	$(SLANG) --quiet -f $(ECC_F) --top eph_ecc_encode
 	$(SLANG) --quiet -f $(ECC_F) --top eph_ecc_decode
 
-# top-level testbench
+# top-level testbench, one build for each option of the block
+SIM_DEPS := $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') $(wildcard dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh) \
+  $(DV_F) $(COV_WAIVERS)
+SIM_BUILD = mkdir -p $(1); \
+  $(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) $(VLT_WAIVERS) $(COV_WAIVERS) $(2) -f $(RTL_F) -f $(DV_F) --top-module eph_tb \
+    -Mdir $(1)/obj -o ../Veph_tb > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }
+
 sim-build: $(BUILD)/sim/Veph_tb
 
-$(BUILD)/sim/Veph_tb: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') $(wildcard dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh) $(DV_F) $(COV_WAIVERS)
-	mkdir -p $(BUILD)/sim
-	$(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) $(VLT_WAIVERS) $(COV_WAIVERS) -f $(RTL_F) -f $(DV_F) --top-module eph_tb \
-	  -Mdir $(BUILD)/sim/obj -o ../Veph_tb > $(BUILD)/sim/build.log 2>&1 || (tail -40 $(BUILD)/sim/build.log; exit 1)
+$(BUILD)/sim/Veph_tb: $(SIM_DEPS)
+	$(call SIM_BUILD,$(BUILD)/sim,)
+
+sim-build-ecc: $(BUILD)/sim_ecc/Veph_tb
+
+$(BUILD)/sim_ecc/Veph_tb: $(SIM_DEPS)
+	$(call SIM_BUILD,$(BUILD)/sim_ecc,$(ECC_DEFINE))
 
 # every run writes its coverage data; coverage counts only the runs in passed.txt
 test-top: $(BUILD)/sim/Veph_tb
 	rm -f $(BUILD)/sim/*.dat
 	RUN_JOBS=$(SIM_JOBS) dv/run_tests.sh $(BUILD)/sim/Veph_tb dv/tests/ci_tests.txt dv/tests/known_failing.txt \
 	  $(BUILD)/sim '+verilator+coverage+file+$(BUILD)/sim/%r.dat'
+
+test-ecc: $(BUILD)/sim_ecc/Veph_tb
+	rm -f $(BUILD)/sim_ecc/*.dat
+	RUN_JOBS=$(SIM_JOBS) dv/run_tests.sh $(BUILD)/sim_ecc/Veph_tb dv/tests/ecc_tests.txt dv/tests/known_failing.txt \
+	  $(BUILD)/sim_ecc '+verilator+coverage+file+$(BUILD)/sim_ecc/%r.dat'
 
 # one top-level test in a build of its own, as the mutant runs use it
 sim-one:
@@ -76,7 +93,7 @@ test-one:
 
 include dv/unit/unit.mk
 
-test: test-unit test-top
+test: test-unit test-top test-ecc
 
 model:
 	MODEL_BUILD=$(abspath $(BUILD))/model MODEL_THREADS=$(JOBS) model/run.sh
@@ -90,11 +107,12 @@ formal:
 formal-deep:
 	$(PYTHON) formal/run.py --build $(BUILD)/formal --jobs $(JOBS) --deep
 
-# coverage: merges the data of the passing top-level runs of test-top
-coverage: test-top
+# coverage: merges the data of the passing top-level runs of both builds
+coverage: test-top test-ecc
 	mkdir -p $(BUILD)/cov
 	test -s $(BUILD)/sim/passed.txt
-	runs=$$(sed 's|^|$(BUILD)/sim/|; s|$$|.dat|' $(BUILD)/sim/passed.txt); \
+	test -s $(BUILD)/sim_ecc/passed.txt
+	runs=$$(for dir in sim sim_ecc; do sed "s|^|$(BUILD)/$$dir/|; s|\$$|.dat|" $(BUILD)/$$dir/passed.txt; done); \
 	  ls $$runs > /dev/null && verilator_coverage --write $(BUILD)/cov/merged.dat $$runs
 	verilator_coverage --write-info $(BUILD)/cov/merged.info $(BUILD)/cov/merged.dat
 	$(PYTHON) dv/coverage_summary.py $(BUILD)/cov/merged.info $(BUILD)/cov/merged.dat 90 $(COV_POINT_WAIVERS)

@@ -154,4 +154,66 @@ package eph_ecc_ref_pkg;
     end
   endfunction
 
+  // the first codeword of each kind in a line, for the logs; beat -1 when there is none
+  typedef struct {
+    int count;
+    int beat;
+    logic [7:0] syndrome;
+    bit poisoned;
+  } ref_ecc_find_t;
+
+  // correctable (kind 0) or uncorrectable and poisoned (kind 1) codewords of a read, skipping the
+  // beats in skip, which a read-modify-write's mask covers
+  function automatic ref_ecc_find_t ecc_ref_find(input logic [RefEccStoredBits-1:0] line, input bit kind,
+                                                 input logic [RefEccBeats-1:0] skip = '0);
+    ref_ecc_find_t found = '{count: 0, beat: -1, syndrome: '0, poisoned: 0};
+    for (int i = 0; i < RefEccBeats; i++) begin
+      ref_ecc_result_t result = ecc_ref_decode(line[RefEccBeatBits*i+:RefEccBeatBits]);
+      bit hit = kind ? ecc_ref_flagged(result.outcome) :
+                       result.outcome inside {RefEccDataFixed, RefEccCheckFixed};
+      if (skip[i] || !hit) continue;
+      if (found.beat < 0) begin
+        found.beat = i;
+        found.syndrome = result.syndrome;
+        found.poisoned = result.outcome == RefEccPoisoned;
+      end
+      found.count++;
+    end
+    return found;
+  endfunction
+
+  // codewords whose four bytes a write mask covers
+  function automatic logic [RefEccBeats-1:0] ecc_ref_covered(input logic [LineBits/8-1:0] strobes);
+    logic [RefEccBeats-1:0] covered;
+    for (int i = 0; i < RefEccBeats; i++) covered[i] = strobes[4*i+:4] == '1;
+    return covered;
+  endfunction
+
+  // a read-modify-write stores the read line corrected and merged under the strobes, with fresh
+  // check bits, except that a codeword read uncorrectable or poisoned and not fully covered is
+  // stored poisoned with its data as read
+  function automatic logic [RefEccStoredBits-1:0] ecc_ref_rmw_line(
+      input logic [RefEccStoredBits-1:0] read_line, input logic [LineBits-1:0] data,
+      input logic [LineBits/8-1:0] strobes);
+    logic [RefEccStoredBits-1:0] line;
+    for (int i = 0; i < RefEccBeats; i++) begin
+      ref_ecc_result_t result = ecc_ref_decode(read_line[RefEccBeatBits*i+:RefEccBeatBits]);
+      logic [RefEccDataBits-1:0] merged = result.data;
+      for (int b = 0; b < 4; b++) if (strobes[4*i+b]) merged[8*b+:8] = data[RefEccDataBits*i+8*b+:8];
+      if (ecc_ref_flagged(result.outcome) && strobes[4*i+:4] != '1)
+        line[RefEccBeatBits*i+:RefEccBeatBits] = ecc_ref_poison(merged);
+      else line[RefEccBeatBits*i+:RefEccBeatBits] = ecc_ref_encode(merged);
+    end
+    return line;
+  endfunction
+
+  // the injection register's inversion of one stored beat
+  function automatic logic [RefEccStoredBits-1:0] ecc_ref_inject(input logic [RefEccStoredBits-1:0] line,
+                                                                 input int beat,
+                                                                 input logic [RefEccDataBits-1:0] data_bits,
+                                                                 input logic [7:0] check_bits);
+    line[RefEccBeatBits*beat+:RefEccBeatBits] ^= {check_bits, data_bits};
+    return line;
+  endfunction
+
 endpackage

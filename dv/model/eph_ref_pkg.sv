@@ -212,6 +212,8 @@ package eph_ref_pkg;
   class eph_ref_capture;
     longint arm_cycle;
     eph_buffer_cfg_t cfg;
+    // the ECC build writes the final half burst as a full line with a zero second half
+    bit ecc;
     longint force_cycle;
     longint disarm_cycle;
     eph_ref_item items[RefStreams][$];
@@ -225,9 +227,10 @@ package eph_ref_pkg;
     bit stopped;
     int unsigned ambiguous;
 
-    function new(longint arm_cycle, eph_buffer_cfg_t cfg);
+    function new(longint arm_cycle, eph_buffer_cfg_t cfg, bit ecc = 0);
       this.arm_cycle = arm_cycle;
       this.cfg = cfg;
+      this.ecc = ecc;
       force_cycle = -1;
       disarm_cycle = -1;
       trigger_index = -1;
@@ -349,8 +352,18 @@ package eph_ref_pkg;
       return (trigger_index >= 0) ? addr(trigger_index) : '0;
     endfunction
 
+    // the zero half of the ECC build's final line covers the oldest record after a wrap
+    function longint oldest_index();
+      longint kept = (ecc && stored % 2 != 0) ? slots() - 1 : slots();
+      return (stored > kept) ? stored - kept : 0;
+    endfunction
+
     function eph_ref_addr_t oldest_addr();
-      return addr((stored > slots()) ? stored - slots() : 0);
+      return addr(oldest_index());
+    endfunction
+
+    function bit zero_half();
+      return ecc && stored % 2 != 0;
     endfunction
 
     function eph_ref_addr_t commit_addr();
@@ -366,6 +379,10 @@ package eph_ref_pkg;
         key = longint'(addr(i)) >> 5;
         slot_record[key] = merged[i].rec;
         slot_index[key] = i;
+      end
+      if (zero_half()) begin
+        slot_record[longint'(addr(stored)) >> 5] = '0;
+        slot_index[longint'(addr(stored)) >> 5] = stored;
       end
     endfunction
 
@@ -497,6 +514,7 @@ package eph_ref_pkg;
     eph_ref_capture captures[$];
     eph_ref_memory memory;
     eph_buffer_cfg_t buffer;
+    bit ecc;
     bit capturing;
     int unsigned discarded;
     int unsigned errors;
@@ -508,6 +526,7 @@ package eph_ref_pkg;
       for (int s = 0; s < RefStreams; s++) lanes[s] = new(s);
       memory = new();
       buffer = '0;
+      ecc = 0;
       capturing = 0;
       discarded = 0;
       errors = 0;
@@ -523,8 +542,9 @@ package eph_ref_pkg;
       buffer = cfg;
     endfunction
 
+    // the ECC build keeps one slot for the zero half of the final line
     function bit arm_fits(eph_buffer_cfg_t cfg);
-      return longint'(cfg.pre_count) + 1 + longint'(cfg.post_count) <= 2 * longint'(cfg.size);
+      return longint'(cfg.pre_count) + 1 + longint'(cfg.post_count) <= 2 * longint'(cfg.size) - longint'(ecc);
     endfunction
 
     function eph_ref_capture current();
@@ -534,7 +554,7 @@ package eph_ref_pkg;
     // a record must not arrive within the slack of an ARM, since its side is the design's choice
     function void arm(longint cycle);
       eph_ref_capture capture;
-      capture = new(cycle, buffer);
+      capture = new(cycle, buffer, ecc);
       captures.push_back(capture);
       foreach (lanes[s]) lanes[s].flush();
       capturing = 1;
@@ -697,6 +717,8 @@ package eph_ref_pkg;
         memory.write(key, capture.merged[first].rec, '1, start_cycle, done_cycle, 1);
         if (last != first) memory.write(key + 1, capture.merged[last].rec, '1, start_cycle,
                                         done_cycle, 1);
+        else if (capture.ecc) memory.write(longint'(capture.addr(last + 1)) >> 5, '0, '1, start_cycle,
+                                           done_cycle, 1);
       end
     endfunction
   endclass
@@ -759,17 +781,30 @@ package eph_ref_pkg;
   endfunction
 
   // staging registers, locked while armed or while init runs
-  function automatic bit eph_ref_staging(input logic [11:0] addr);
+  function automatic bit eph_ref_staging(input logic [11:0] addr, input bit ecc = 0);
+    if (ecc && addr >= 12'h0ac && addr <= 12'h0b8 && addr[1:0] == 2'b00) return 1;
     return (addr >= 12'h040 && addr <= 12'h0a4) || (addr >= 12'h400 && addr[3:0] != 4'hc);
   endfunction
 
-  function automatic bit eph_ref_mapped(input logic [11:0] addr);
+  // the ECC registers exist only on the ECC build
+  function automatic bit eph_ref_mapped(input logic [11:0] addr, input bit ecc = 0);
     if (addr[1:0] != 2'b00) return 0;
     if (addr <= 12'h018) return 1;
     if (addr >= 12'h040 && addr <= 12'h0a8) return 1;
     if (addr >= 12'h100 && addr <= 12'h128) return 1;
     if (addr >= 12'h140 && addr <= 12'h184) return 1;
     if (addr >= 12'h400 && addr[3:0] != 4'hc) return 1;
+    if (ecc && addr >= 12'h01c && addr <= 12'h028) return 1;
+    if (ecc && addr >= 12'h0ac && addr <= 12'h0b8) return 1;
+    if (ecc && addr >= 12'h188 && addr <= 12'h1ac) return 1;
+    return 0;
+  endfunction
+
+  // the scrub part of LOAD_TIMING on the ECC build, returning the EPH_CMD_ERROR code
+  function automatic int eph_ref_scrub_check(input longint base, input longint size, input longint interval,
+                                             input longint wait_cycles);
+    if (base + size > (64'd1 << 27)) return 4;
+    if (interval == 0 || wait_cycles == 0) return 5;
     return 0;
   endfunction
 

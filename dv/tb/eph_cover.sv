@@ -3,7 +3,9 @@ module eph_cover
   import eph_regs_pkg::*;
   import eph_tb_pkg::*;
 #(
-    parameter int Streams = 8
+    parameter int Streams = 8,
+    parameter bit Ecc = 0,
+    localparam int PhaseBits = Ecc ? 2 * EccBeatBits : DfiDataWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,7 +51,7 @@ module eph_cover
     input logic [DfiPhases-1:0][BankIndexBits-1:0] dfi_bank,
     input logic [DfiPhases-1:0][DfiAddrWidth-1:0] dfi_addr,
     input logic [DfiPhases-1:0] dfi_wrdata_en,
-    input logic [DfiPhases-1:0][DfiDataWidth-1:0] dfi_wrdata,
+    input logic [DfiPhases-1:0][PhaseBits-1:0] dfi_wrdata,
     input logic [DfiPhases-1:0][DfiMaskWidth-1:0] dfi_wrdata_mask,
     input logic dfi_phyupd_req,
 
@@ -804,11 +806,17 @@ module eph_cover
     refresh_cycle = cycle;
   endtask
 
+  // data bits of a phase, the check bits dropped on the ECC build
+  function automatic logic [63:0] phase_data(input logic [PhaseBits-1:0] phase);
+    if (!Ecc) return 64'(phase);
+    return {phase[EccBeatBits+:32], phase[31:0]};
+  endfunction
+
   // write data phases, for loss markers in capture bursts
   task automatic watch_write_data();
     for (int p = 0; p < DfiPhases; p++) begin
       if (!dfi_wrdata_en[p]) continue;
-      write_line[64*write_phase+:64] = dfi_wrdata[p];
+      write_line[64*write_phase+:64] = phase_data(dfi_wrdata[p]);
       write_mask[8*write_phase+:8] = dfi_wrdata_mask[p];
       write_phase++;
       if (write_phase == BurstPhases) begin

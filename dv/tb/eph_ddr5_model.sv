@@ -90,6 +90,15 @@ module eph_ddr5_model
   // sparse data, keyed by {row, bank, bg, col}
   logic [StoredBits-1:0] mem[longint];
 
+  // On the ECC build untouched lines hold codewords of their pattern when the memory counts as
+  // filled, and mostly non-codewords otherwise
+  bit untouched_codewords = 0;
+
+  // random single-bit upsets on the way out of a RD, in a beat that reads clean, so the stored line
+  // keeps its data and a test's expected data stays valid
+  int unsigned upset_per_million = 0;
+  int unsigned upsets = 0;
+
   // stuck bits, keyed by location and beat
   typedef struct {
     logic [BeatBits-1:0] mask;
@@ -195,6 +204,7 @@ module eph_ddr5_model
   function automatic logic [StoredBits-1:0] initial_stored(input longint location);
     logic [LineBits-1:0] data = initial_line(location);
     logic [StoredBits-1:0] line;
+    if (untouched_codewords) return StoredBits'(ecc_ref_encode_line(data));
     for (int i = 0; i < RefEccBeats; i++)
       line[BeatBits*i+:BeatBits] = make_beat(data[RefEccDataBits*i+:RefEccDataBits],
                                              8'h6c ^ 8'(location * 5 + i));
@@ -266,6 +276,16 @@ module eph_ddr5_model
     logic [StoredBits-1:0] line = stored(location);
     line[BeatBits*beat+:BeatBits] ^= bits;
     mem[location] = line;
+  endfunction
+
+  function automatic logic [StoredBits-1:0] read_upset(input logic [StoredBits-1:0] line);
+    int beat;
+    if (!Ecc || upset_per_million == 0 || $urandom_range(999_999) >= upset_per_million) return line;
+    beat = $urandom_range(RefEccBeats - 1);
+    if (ecc_ref_syndrome(RefEccBeatBits'(line[BeatBits*beat+:BeatBits])) != '0) return line;
+    line[BeatBits*beat+$urandom_range(BeatBits-1)] ^= 1'b1;
+    upsets++;
+    return line;
   endfunction
 
   // bits of a beat that every read returns at value, whatever is written, until released

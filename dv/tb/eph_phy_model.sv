@@ -138,7 +138,7 @@ module eph_phy_model
           next_write_id++;
         end
         if (cmd == CmdRd) begin
-          automatic logic [StoredBits-1:0] line = u_device.read_burst(location);
+          automatic logic [StoredBits-1:0] line = u_device.read_upset(u_device.read_burst(location));
           read_cmd_log.push_back(t);
           for (int k = 0; k < BurstPhases; k++) begin
             automatic longint due = t + longint'(timing.tcl) + k;

@@ -15,6 +15,7 @@ package eph_regs_pkg;
   localparam logic [31:0] CmdArm = 32'h4;
   localparam logic [31:0] CmdDisarm = 32'h8;
   localparam logic [31:0] CmdForceTrigger = 32'h10;
+  localparam logic [31:0] CmdFill = 32'h20;
 
   // state word
   localparam logic [31:0] StateCaptureMask = 32'h7;
@@ -46,6 +47,9 @@ package eph_regs_pkg;
   localparam logic [31:0] IrqOrderError = 32'h8;
   localparam logic [31:0] IrqInitDone = 32'h10;
   localparam logic [31:0] IrqUpdateTimeout = 32'h20;
+  localparam logic [31:0] IrqEccUncorrectable = 32'h40;
+  localparam logic [31:0] IrqEccCorrected = 32'h80;
+  localparam logic [31:0] IrqFillDone = 32'h100;
 
   // refusal reasons
   localparam logic [31:0] ErrNone = 32'd0;
@@ -89,6 +93,47 @@ package eph_regs_pkg;
   localparam logic [11:0] RegCaptureAge = 12'h0a4;
   localparam logic [11:0] RegAdmit = 12'h0a8;
 
+  // ECC build only
+  localparam logic [11:0] RegEccCtrl = 12'h01c;
+  localparam logic [11:0] RegEccInjectData = 12'h020;
+  localparam logic [11:0] RegEccInject = 12'h024;
+  localparam logic [11:0] RegEccLogClear = 12'h028;
+  localparam logic [11:0] RegScrubBase = 12'h0ac;
+  localparam logic [11:0] RegScrubSize = 12'h0b0;
+  localparam logic [11:0] RegScrubInterval = 12'h0b4;
+  localparam logic [11:0] RegScrubWait = 12'h0b8;
+  localparam logic [11:0] RegEccCorrected = 12'h188;
+  localparam logic [11:0] RegEccUncorrectable = 12'h18c;
+  localparam logic [11:0] RegEccCeAddr = 12'h190;
+  localparam logic [11:0] RegEccCeInfo = 12'h194;
+  localparam logic [11:0] RegEccUeAddr = 12'h198;
+  localparam logic [11:0] RegEccUeInfo = 12'h19c;
+  localparam logic [11:0] RegEccStatus = 12'h1a0;
+  localparam logic [11:0] RegScrubPos = 12'h1a4;
+  localparam logic [11:0] RegScrubPasses = 12'h1a8;
+  localparam logic [11:0] RegRmwCount = 12'h1ac;
+
+  // ECC_CTRL, ECC_INJECT, ECC_LOG_CLEAR, ECC_*_INFO and ECC_STATUS fields
+  localparam logic [31:0] EccCheckEnable = 32'h1;
+  localparam logic [31:0] EccScrubEnable = 32'h2;
+  localparam logic [31:0] EccCtrlReset = 32'h1;
+  localparam logic [31:0] EccInjectArm = 32'h1_0000;
+  localparam logic [31:0] EccClearCe = 32'h1;
+  localparam logic [31:0] EccClearUe = 32'h2;
+  localparam logic [31:0] EccInfoPoisoned = 32'h4_0000;
+  localparam logic [31:0] EccInfoValid = 32'h8000_0000;
+  localparam logic [31:0] EccStatusFillBusy = 32'h1;
+  localparam logic [31:0] EccStatusFillDone = 32'h2;
+  localparam logic [31:0] EccStatusScrubBusy = 32'h4;
+  localparam logic [31:0] EccStatusInjectArmed = 32'h8;
+  localparam logic [31:0] ScrubIntervalReset = 32'd1024;
+  localparam logic [31:0] ScrubWaitReset = 32'd2048;
+
+  // source field of the ECC logs
+  localparam logic [1:0] EccSourceHost = 2'd0;
+  localparam logic [1:0] EccSourceRmw = 2'd1;
+  localparam logic [1:0] EccSourceScrub = 2'd2;
+
   // policy reset values and field bits
   localparam logic [31:0] AgeReset = 32'd1000;
   localparam logic [31:0] AgeFields = 32'h0000_0fff;
@@ -130,6 +175,15 @@ package eph_regs_pkg;
   localparam logic [11:0] InitWordCmd = 12'h0;
   localparam logic [11:0] InitWordAddr = 12'h4;
   localparam logic [11:0] InitWordWait = 12'h8;
+
+  function automatic logic [31:0] ecc_ctrl_word(input bit check_enable, input bit scrub_enable,
+                                                 input int ce_threshold);
+    return {16'(ce_threshold), 14'd0, scrub_enable, check_enable};
+  endfunction
+
+  function automatic logic [31:0] ecc_inject_word(input logic [7:0] check, input int beat, input bit arm);
+    return {15'd0, arm, 4'd0, 4'(beat), check};
+  endfunction
 
   function automatic logic [1:0] state_power(input logic [31:0] state);
     return state[12:11];

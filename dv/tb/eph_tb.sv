@@ -1,22 +1,22 @@
 module eph_tb #(
     // a build for one test leaves the others out, which keeps mutant builds short
     parameter string OnlyTest = "",
-    // 40-bit beats on the DFI and in the device model
-    parameter bit Ecc = 0
+    // 40-bit beats on the DFI and in the device model, set by the build
+    parameter bit Ecc = eph_pkg::EphCfgBuild.ecc != 0
 );
   import eph_pkg::*;
   import eph_regs_pkg::*;
   import eph_tb_pkg::*;
 
-  localparam eph_cfg_t CFG = EphCfgDefault;
+  localparam eph_cfg_t CFG = EphCfgBuild;
   localparam int HalfPeriodPs = 833;
   localparam int PhaseBits = Ecc ? 2 * eph_ecc_ref_pkg::RefEccBeatBits : DfiDataWidth;
 
-  // only the models take Ecc until the block has its ECC build. Verilator turns the elaboration
-  // stop into a warning under -Wno-fatal, so the run stops as well.
-  if (Ecc) begin : g_no_ecc_block
-    $fatal(1, "eph_tb: Ecc is set, and eph_dmc has no ECC build to connect");
-    initial $fatal(1, "eph_tb: Ecc is set, and eph_dmc has no ECC build to connect");
+  // the models follow the block's build. Verilator turns the elaboration stop into a warning under
+  // -Wno-fatal, so the run stops as well.
+  if (Ecc != (CFG.ecc != 0)) begin : g_build_mismatch
+    $fatal(1, "eph_tb: Ecc %0d on a block built with ecc %0d", Ecc, CFG.ecc);
+    initial $fatal(1, "eph_tb: Ecc %0d on a block built with ecc %0d", Ecc, CFG.ecc);
   end
 
   logic clk = 1'b0;
@@ -320,7 +320,8 @@ module eph_tb #(
   init_entry_t init_table[$];
 
   eph_cover #(
-      .Streams(CFG.num_streams)
+      .Streams(CFG.num_streams),
+      .Ecc(Ecc)
   ) u_cover (
       .clk(clk),
       .rst_n(rst_n),
@@ -616,6 +617,9 @@ module eph_tb #(
 
 `include "tests_backend.svh"
 `include "tests_capture.svh"
+`ifdef EPH_ECC_BUILD
+`include "tests_ecc.svh"
+`endif
 
   initial begin
 `ifdef VERILATOR
@@ -625,6 +629,9 @@ module eph_tb #(
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     $display("tb: test %s seed %0d", test_name, seed);
+    // the ECC build's memory counts as filled, so the 32-bit tests read codewords
+    u_phy.u_device.untouched_codewords = Ecc;
+    cap_model.ecc = Ecc;
     apply_reset();
     ->test_go;
     #1;

@@ -285,8 +285,7 @@
       return;
     end
     $fdisplay(fd, "# index ts source flags");
-    for (longint i = (capture.stored > capture.slots()) ? capture.stored - capture.slots() : 0;
-         i < capture.stored; i++) begin
+    for (longint i = capture.oldest_index(); i < capture.stored; i++) begin
       longint slot = longint'(capture.addr(i)) >> 5;
       eph_record_t rec = eph_record_t'(cap_slot_data(dram_read_line(eph_burst_addr_t'(slot >> 1)),
                                                      slot));
