@@ -11,6 +11,9 @@ PYTHON ?= python3
 
 RTL_F := rtl/eph_dmc.f
 RTL_MACRO_F := rtl/eph_dmc_asap7.f
+# the ECC build: the macro EPH_ECC_BUILD, then the lists above
+RTL_ECC_F := rtl/eph_dmc_ecc.f
+RTL_MACRO_ECC_F := rtl/eph_dmc_asap7_ecc.f
 # the ECC codec, not yet part of eph_dmc
 ECC_F := rtl/eph_ecc.f
 MACRO_MODELS_F := rtl/asap7_macro_models.f
@@ -19,8 +22,6 @@ VLT_WAIVERS := rtl/lint/waivers.vlt
 COV_WAIVERS := dv/coverage.vlt
 COV_POINT_WAIVERS := dv/coverage_waivers.txt
 COVFLAGS := --coverage-line --coverage-user
-# selects the ECC build of the block and the testbench
-ECC_DEFINE := +define+EPH_ECC_BUILD
 # the C++ is built without optimisation: the testbench's generated functions take many minutes at -O1
 VFLAGS := -Wall -Wno-fatal --timing --assert -O2 --x-assign unique --x-initial unique --x-initial-edge \
           --timescale 1ps/1ps --output-split 20000 --output-split-cfuncs 20000 \
@@ -37,8 +38,12 @@ check: lint test elab coverage formal mutants
 lint:
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module eph_dmc
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_MACRO_F) -f $(MACRO_MODELS_F) --top-module eph_dmc
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_ECC_F) --top-module eph_dmc
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_MACRO_ECC_F) -f $(MACRO_MODELS_F) --top-module eph_dmc
 	$(SLANG) --quiet -f $(RTL_F) --top eph_dmc
 	$(SLANG) --quiet -f $(RTL_MACRO_F) -f $(MACRO_MODELS_F) --top eph_dmc
+	$(SLANG) --quiet -f $(RTL_ECC_F) --top eph_dmc
+	$(SLANG) --quiet -f $(RTL_MACRO_ECC_F) -f $(MACRO_MODELS_F) --top eph_dmc
 	$(PYTHON) rtl/gen_eph_ecc_h.py --check
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(ECC_F) --top-module eph_ecc_encode -GBeats=16 -GRegistered=1
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(ECC_F) --top-module eph_ecc_decode -GBeats=8 -GRegistered=1
@@ -49,18 +54,18 @@ lint:
 SIM_DEPS := $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') $(wildcard dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh) \
   $(DV_F) $(COV_WAIVERS)
 SIM_BUILD = mkdir -p $(1); \
-  $(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) $(VLT_WAIVERS) $(COV_WAIVERS) $(2) -f $(RTL_F) -f $(DV_F) --top-module eph_tb \
+  $(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) $(VLT_WAIVERS) $(COV_WAIVERS) -f $(2) -f $(DV_F) --top-module eph_tb \
     -Mdir $(1)/obj -o ../Veph_tb > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }
 
 sim-build: $(BUILD)/sim/Veph_tb
 
 $(BUILD)/sim/Veph_tb: $(SIM_DEPS)
-	$(call SIM_BUILD,$(BUILD)/sim,)
+	$(call SIM_BUILD,$(BUILD)/sim,$(RTL_F))
 
 sim-build-ecc: $(BUILD)/sim_ecc/Veph_tb
 
-$(BUILD)/sim_ecc/Veph_tb: $(SIM_DEPS)
-	$(call SIM_BUILD,$(BUILD)/sim_ecc,$(ECC_DEFINE))
+$(BUILD)/sim_ecc/Veph_tb: $(SIM_DEPS) $(RTL_ECC_F)
+	$(call SIM_BUILD,$(BUILD)/sim_ecc,$(RTL_ECC_F))
 
 # every run writes its coverage data; coverage counts only the runs in passed.txt
 test-top: $(BUILD)/sim/Veph_tb

@@ -103,47 +103,6 @@ package eph_regs_pkg;
   localparam logic [11:0] RegScrubInterval = 12'h0b4;
   localparam logic [11:0] RegScrubWait = 12'h0b8;
 
-  // ECC build only
-  localparam logic [11:0] RegEccCtrl = 12'h01c;
-  localparam logic [11:0] RegEccInjectData = 12'h020;
-  localparam logic [11:0] RegEccInject = 12'h024;
-  localparam logic [11:0] RegEccLogClear = 12'h028;
-  localparam logic [11:0] RegScrubBase = 12'h0ac;
-  localparam logic [11:0] RegScrubSize = 12'h0b0;
-  localparam logic [11:0] RegScrubInterval = 12'h0b4;
-  localparam logic [11:0] RegScrubWait = 12'h0b8;
-  localparam logic [11:0] RegEccCorrected = 12'h188;
-  localparam logic [11:0] RegEccUncorrectable = 12'h18c;
-  localparam logic [11:0] RegEccCeAddr = 12'h190;
-  localparam logic [11:0] RegEccCeInfo = 12'h194;
-  localparam logic [11:0] RegEccUeAddr = 12'h198;
-  localparam logic [11:0] RegEccUeInfo = 12'h19c;
-  localparam logic [11:0] RegEccStatus = 12'h1a0;
-  localparam logic [11:0] RegScrubPos = 12'h1a4;
-  localparam logic [11:0] RegScrubPasses = 12'h1a8;
-  localparam logic [11:0] RegRmwCount = 12'h1ac;
-
-  // ECC_CTRL, ECC_INJECT, ECC_LOG_CLEAR, ECC_*_INFO and ECC_STATUS fields
-  localparam logic [31:0] EccCheckEnable = 32'h1;
-  localparam logic [31:0] EccScrubEnable = 32'h2;
-  localparam logic [31:0] EccCtrlReset = 32'h1;
-  localparam logic [31:0] EccInjectArm = 32'h1_0000;
-  localparam logic [31:0] EccClearCe = 32'h1;
-  localparam logic [31:0] EccClearUe = 32'h2;
-  localparam logic [31:0] EccInfoPoisoned = 32'h4_0000;
-  localparam logic [31:0] EccInfoValid = 32'h8000_0000;
-  localparam logic [31:0] EccStatusFillBusy = 32'h1;
-  localparam logic [31:0] EccStatusFillDone = 32'h2;
-  localparam logic [31:0] EccStatusScrubBusy = 32'h4;
-  localparam logic [31:0] EccStatusInjectArmed = 32'h8;
-  localparam logic [31:0] ScrubIntervalReset = 32'd1024;
-  localparam logic [31:0] ScrubWaitReset = 32'd2048;
-
-  // source field of the ECC logs
-  localparam logic [1:0] EccSourceHost = 2'd0;
-  localparam logic [1:0] EccSourceRmw = 2'd1;
-  localparam logic [1:0] EccSourceScrub = 2'd2;
-
   // policy reset values and field bits
   localparam logic [31:0] AgeReset = 32'd1000;
   localparam logic [31:0] AgeFields = 32'h0000_0fff;
@@ -218,6 +177,11 @@ package eph_regs_pkg;
   localparam logic [31:0] EccStatusFillDone = 32'h2;
   localparam logic [31:0] EccStatusScrubBusy = 32'h4;
   localparam logic [31:0] EccStatusInjectArmed = 32'h8;
+
+  // source field of the ECC logs
+  localparam logic [1:0] EccSourceHost = 2'd0;
+  localparam logic [1:0] EccSourceRmw = 2'd1;
+  localparam logic [1:0] EccSourceScrub = 2'd2;
 
   // init table window
   localparam logic [11:0] RegInitTableBase = 12'h400;

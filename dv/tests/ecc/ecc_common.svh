@@ -146,7 +146,7 @@
   endtask
 
   task automatic ecc_clear_logs();
-    u_apb.write_ok(RegEccLogClear, EccClearCe | EccClearUe);
+    u_apb.write_ok(RegEccLogClear, EccLogClearCorrectable | EccLogClearUncorrectable);
   endtask
 
   // IRQ_STATUS bits in mask must read as want; the bits are cleared afterwards

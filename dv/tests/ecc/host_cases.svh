@@ -154,7 +154,7 @@
     ecc_expect_irq(IrqEccUncorrectable, 0, "a held log raises nothing");
 
     // cleared, the log takes the poisoned codeword with its poisoned bit
-    u_apb.write_ok(RegEccLogClear, EccClearUe);
+    u_apb.write_ok(RegEccLogClear, EccLogClearUncorrectable);
     ecc_expect_log_empty(1, "after clearing the UE log");
     ecc_expect_log(0, lines[0], 2, eph_ecc_ref_pkg::RefEccColumns[9], EccSourceHost, 0,
                    "CE log kept by a UE clear");
