@@ -423,6 +423,121 @@ The capture backlog is the records that every stream's bound has released
 to the merger, in bursts, less the WRs issued, which the DFI trace module
 counts in every run.
 
+ECC build
+---------
+
+``make sim-build-ecc`` builds the top-level testbench a second time, from
+``rtl/eph_dmc_ecc.f`` (the macro ``EPH_ECC_BUILD``), with the same coverage
+options. The testbench's ``CFG`` and the models' ``Ecc`` follow the macro,
+and the tests of ``dv/tests/tests_ecc.svh`` exist only on this build. ``make
+test-ecc`` runs ``dv/tests/ecc_tests.txt`` with the known failures of
+``dv/tests/known_failing.txt``, ``make test`` runs both lists, and ``make
+coverage`` merges the passing runs of both builds.
+
+On the ECC build a line that no test has written reads as good codewords of
+the device's location pattern, as after FILL, so that the 32-bit tests read
+valid data. A test that wants never-written lines to hold non-codewords
+clears ``untouched_codewords`` in the device model. The device can also
+invert one random bit of a RD's data on its way out
+(``upset_per_million``), only in a beat that reads clean, so the stored line
+and every expected value stay as they were and each upset is exactly one
+correctable codeword.
+
+The reference model's ECC side has three parts. The capture model writes
+the final half burst as a full line with a zero second half, takes the
+oldest record as ``max(0, H + 1 - 2 * size)`` for an odd count ``H``, and
+refuses ARM above ``2 * size - 1`` records. ``eph_ecc_ref_pkg`` gives what a
+host read returns from a stored line (data and OKAY or SLVERR per R beat,
+with the codewords counted), what a read-modify-write stores from the line it
+reads and the chunk's bytes and strobes (fresh check bits over the corrected
+data, poison over the data as read for an uncorrectable codeword that the
+strobes do not cover whole, fresh check bits for a codeword they cover), the
+first codeword of each kind for the logs, skipping covered codewords, and the
+inversion of an injection. The host memory model is unchanged, because a
+read-modify-write stores the same bytes as a masked write. The tests compute
+the expected stored line from the device's line before the write, so flips,
+stuck bits and poison planted in the device are part of the prediction, and
+then compare DRAM codeword by codeword.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Checks
+   * - ecc_registers
+     - reset values of every ECC register, ECC_CTRL and ECC_INJECT fields,
+       a clean read counted in HOST_READS and not in the ECC counters
+   * - ecc_host_corrected
+     - a data-bit and a check-bit error return corrected data with OKAY,
+       ECC_CORRECTED counts codewords, the CE log takes the first (source 0,
+       beat, syndrome) and holds it until ECC_LOG_CLEAR, IRQ_STATUS and the
+       ``irq`` pin show ECC_CORRECTED at the crossing of ``ce_threshold``
+       only, never with the threshold at 0, again after COUNTER_CLEAR, and
+       a host read leaves DRAM unchanged
+   * - ecc_host_uncorrectable
+     - a double error in one R beat and a correctable one in the other give
+       SLVERR with the data as read on the first and OKAY on the second, a
+       poisoned codeword the same, the UE log (poisoned bit included) and
+       interrupt, a held log taking nothing, and HOST_READS, LAT_SUM and
+       LAT_MAX unchanged by a burst with SLVERR
+   * - ecc_double_detect
+     - 24 double errors, in data, in check bits and across both, each
+       flagged and never corrected, and all-zero and all-one beats flagged
+   * - ecc_check_disabled
+     - with ``check_enable`` clear, single, double and poisoned codewords
+       return the bits as read with OKAY, nothing is counted or logged, and
+       the same lines are flagged again once it is set
+   * - ecc_inject
+     - five injections (data bit, check bit, double data, data and check,
+       the top data bit) on chosen beats: ECC_INJECT and
+       ECC_STATUS.inject_armed until the write's data is sent, the stored
+       codeword inverted as asked, the next write untouched, the read back
+       corrected or flagged, counts and first logs
+   * - ecc_rmw_outcomes
+     - partial writes over clean, correctable, uncorrectable, poisoned and
+       fully covered codewords: stored codewords against the model, DRAM
+       bytes as after a masked write, correctable ones written back
+       corrected and counted with source 1, uncorrectable ones poisoned and
+       read back with SLVERR and the poisoned log bit, covered ones written
+       fresh and neither counted nor logged, RMW_COUNT
+   * - ecc_poison_flip
+     - a poisoned codeword with one more flip in data or check bits reads
+       as uncorrectable, with the syndrome ``8'h1F`` XOR the column
+   * - ecc_rmw_behind_write
+     - a partial write behind a full write to the line, both held in the
+       queue, merges over the full write and not over the old line, whose
+       every codeword was uncorrectable
+   * - ecc_rmw_younger_waits
+     - a full write to a line whose read-modify-write waits, and the write
+       to another line behind it, are answered only after the
+       read-modify-write's WR, and the line ends with the younger data
+   * - ecc_rmw_max
+     - seven partial chunks and a full one: those after the fourth are
+       answered only after the first read-modify-write's WR, every line
+       ends as the model says, RMW_COUNT counts seven
+   * - ecc_final_half
+     - captures on a 16-burst buffer stopping on odd and even counts after
+       a wrap: the buffer image with the zero half, the oldest pointer and
+       the other status registers against the model
+   * - ecc_arm_size
+     - ARM refused with ``EPH_ERR_ARM_SIZE`` at ``2 * size`` records and
+       accepted at ``2 * size - 1``
+   * - ecc_zero_loss
+     - the zero-loss test's load and update schedule for 200,000 cycles with
+       scrubbing at its reset interval over the buffer and the host's lines,
+       and a 1% chance per RD of one upset: no loss, exact order, the buffer
+       image, every read's data with OKAY, every read within 1,024 cycles,
+       ECC_CORRECTED equal to the upsets and ECC_UNCORRECTABLE zero
+
+The ECC list also runs utilization (85% on capture alone),
+hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
+full_capture, host_upload and random_traffic unchanged. partial_write_order
+is left out, because it waits for the B of a second partial write to a line
+while the scheduler is held, and on the ECC build that write is held at
+insert until the first one's WR. The scrub, fill, reset and power tests of
+the ECC build are in their own files of ``dv/tests/ecc``.
+
 Unit testbenches
 ----------------
 
@@ -490,9 +605,9 @@ fault, built by hand on seed 1, failed it: the stored constant removed, the
 poison pattern made even, check-bit errors not corrected, SLVERR always on
 the first R beat, stuck bits ignored on read, old bits kept through a write
 in the device, and check bits dropped by the PHY model. The top-level
-testbench takes ``Ecc`` too, but stops with it set, because ``eph_dmc`` has
-no ECC build to connect. No top-level ECC test exists or has run, and the
-coverage monitor and the direct-drive self-test still assume 64-bit phases.
+testbench on the ECC build is described under "ECC build" below. The
+direct-drive self-test (model_selftest) still assumes 64-bit phases and runs
+on the 32-bit build only.
 
 Four-state and gate-level runs
 ------------------------------
