@@ -1,0 +1,267 @@
+  localparam eph_burst_addr_t FillBase = 27'h20400;
+  localparam int FillLarge = 2048;
+
+  task automatic fl_status(output logic [31:0] status);
+    u_apb.read_ok(RegEccStatus, status);
+  endtask
+
+  // waits for fill_done; returns the cycle it was seen, or -1
+  task automatic fl_wait_done(input int timeout, output longint seen);
+    logic [31:0] status;
+    longint start = cycle;
+    seen = -1;
+    do begin
+      fl_status(status);
+      if ((status & EccStatusFillDone) != 0) begin
+        seen = cycle;
+        sc_expect((status & EccStatusFillBusy) == 0, $sformatf("ECC_STATUS %08h, fill_done with fill_busy", status));
+        return;
+      end
+    end while (cycle - start <= timeout);
+    tb_error($sformatf("%s: fill_done not set within %0d cycles", test_name, timeout));
+  endtask
+
+  task automatic fl_fill(output logic [31:0] reason);
+    dmc_command(CmdFill, reason);
+  endtask
+
+  task automatic fl_refused(input logic [31:0] command, input logic [31:0] expected, input string what);
+    logic [31:0] reason;
+    logic [31:0] code;
+    dmc_command(command, reason);
+    u_apb.read_ok(RegCmdError, code);
+    sc_expect(reason == expected && code == expected,
+              $sformatf("%s: command %0h gave reason %0d, CMD_ERROR %0d, expected %0d", what, command, reason, code,
+                        expected));
+  endtask
+
+  // stored lines of the range that are not zero data with valid check bits
+  function automatic int fl_not_zero(input eph_burst_addr_t base, input int size);
+    int lines = 0;
+    for (int i = 0; i < size; i++) if (sc_differing_beats(base + i, sc_encoded('0)) != 0) lines++;
+    return lines;
+  endfunction
+
+  function automatic int fl_writes(input longint from_clock, input eph_burst_addr_t base, input int size);
+    int n = 0;
+    foreach (u_phy.u_device.log[i])
+      if (u_phy.u_device.log[i].t >= from_clock && u_phy.u_device.log[i].cmd == CmdWr &&
+          sc_in_range(sc_log_line(i), base, size))
+        n++;
+    return n;
+  endfunction
+
+  // zero data with valid check bits over the range, and nothing outside it
+  task automatic test_fill_zero();
+    localparam int Size = 300;
+    logic [31:0] reason;
+    logic [31:0] status;
+    logic [31:0] state;
+    logic [31:0] irq_status;
+    sc_regs_t regs;
+    longint start;
+    longint done;
+    int writes_at_done;
+    int not_zero_at_done;
+
+    set_watchdog(200_000);
+    sc_bring_up(FillBase, Size);
+    sc_prefill(FillBase - 1, Size + 2);
+    u_apb.write_ok(RegIrqEnable, IrqFillDone);
+    fl_status(status);
+    sc_expect((status & (EccStatusFillBusy | EccStatusFillDone)) == 0, $sformatf("ECC_STATUS %08h before FILL", status));
+
+    start = 4 * cycle;
+    fl_fill(reason);
+    sc_expect(reason == ErrNone, $sformatf("FILL refused, reason %0d", reason));
+    fl_status(status);
+    u_apb.read_ok(RegState, state);
+    sc_expect((status & EccStatusFillBusy) != 0, $sformatf("ECC_STATUS %08h just after FILL, fill_busy expected", status));
+    sc_expect((state & StateWritesBusy) != 0, $sformatf("STATE %08h during the fill, WRITES_BUSY expected", state));
+
+    // every fill write has left the DFI once fill_done is seen
+    fl_wait_done(20_000, done);
+    writes_at_done = fl_writes(start, FillBase, Size);
+    not_zero_at_done = fl_not_zero(FillBase, Size);
+    $display("%s: fill of %0d lines done after %0d cycles", test_name, Size, done - start / 4);
+    sc_expect(writes_at_done == Size, $sformatf("%0d WR in the range at fill_done, expected %0d", writes_at_done, Size));
+    sc_expect(not_zero_at_done == 0, $sformatf("%0d lines not yet zero at fill_done", not_zero_at_done));
+    for (int i = 0; i < Size; i++)
+      sc_expect(sc_count(start, CmdWr, FillBase + i) == 1,
+                $sformatf("line %07h written %0d times by the fill", FillBase + i, sc_count(start, CmdWr, FillBase + i)));
+    sc_expect_stored(FillBase - 1, sc_encoded(sc_data[FillBase-1]), "line below the range");
+    sc_expect_stored(FillBase + Size, sc_encoded(sc_data[FillBase+Size]), "line above the range");
+
+    u_apb.read_ok(RegIrqStatus, irq_status);
+    sc_expect((irq_status & IrqFillDone) != 0 && irq, $sformatf("FILL_DONE interrupt not raised (IRQ_STATUS %08h, irq %b)",
+                                                              irq_status, irq));
+    u_apb.write_ok(RegIrqStatus, IrqFillDone);
+    wait_cycles(2);
+    sc_expect(!irq, "irq still high after FILL_DONE was cleared");
+
+    // zero reads back with OKAY, and nothing is found
+    for (int k = 0; k < 6; k++) begin
+      eph_burst_addr_t b = FillBase + ((k < 2) ? k : (k < 4) ? Size - 1 - (k - 2) : $urandom_range(Size - 1));
+      eph_axi_txn t = u_axi.new_read(k, byte_of(b), 1);
+      u_axi.start_read(t);
+      wait_done(t, 5000);
+      check_read_line(t, '0, "read of a filled line");
+    end
+    sc_read_regs(regs);
+    sc_expect(regs.corrected == 0 && regs.uncorrectable == 0,
+              $sformatf("ECC_CORRECTED %0d, ECC_UNCORRECTABLE %0d after reading filled lines", regs.corrected,
+                        regs.uncorrectable));
+    u_apb.read_ok(RegState, state);
+    sc_expect((state & StateWritesBusy) == 0, $sformatf("STATE %08h after the fill, WRITES_BUSY still set", state));
+  endtask
+
+  // FILL, ARM, LOAD_TIMING and RUN_INIT refused while their conditions fail
+  task automatic test_fill_refusals();
+    logic [31:0] reason;
+    logic [31:0] state = '0;
+    logic [31:0] status;
+    eph_axi_txn t;
+    longint done;
+
+    set_watchdog(400_000);
+    cfg_policy.idle_pd = 16'd0;
+    cfg_policy.idle_sr = 16'd0;
+    cfg_policy.phyupd_limit = 12'd100;
+    for (int polls = 0; polls < 1000 && (state & StatePhyReady) == 0; polls++) u_apb.read_ok(RegState, state);
+
+    // init not done
+    sc_load(FillBase, 64, 16, 32, reason);
+    sc_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
+    fl_refused(CmdFill, ErrLocked, "FILL before init");
+    run_init(reason);
+    sc_expect(reason == ErrNone, $sformatf("RUN_INIT refused, reason %0d", reason));
+
+    // empty range
+    sc_load(FillBase, 0, 16, 32, reason);
+    sc_expect(reason == ErrNone, $sformatf("LOAD_TIMING of an empty scrub range refused, reason %0d", reason));
+    fl_refused(CmdFill, ErrBuffer, "FILL with an empty range");
+
+    // capture armed, then Done
+    sc_load(FillBase, FillLarge, 16, 32, reason);
+    sc_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
+    dmc_command(CmdArm, reason);
+    sc_expect(reason == ErrNone, $sformatf("ARM refused, reason %0d", reason));
+    fl_refused(CmdFill, ErrLocked, "FILL while armed");
+    dmc_command(CmdDisarm, reason);
+    sc_expect(reason == ErrNone, $sformatf("DISARM refused, reason %0d", reason));
+    done = cycle;
+    do u_apb.read_ok(RegState, state);
+    while ((state[2:0] != 3'(CapDone) || (state & StateWritesBusy) != 0) && cycle - done < 20_000);
+    fl_fill(reason);
+    sc_expect(reason == ErrNone, $sformatf("FILL in state Done refused, reason %0d", reason));
+
+    // during the fill
+    fl_status(status);
+    sc_expect((status & EccStatusFillBusy) != 0, $sformatf("ECC_STATUS %08h, the fill is not running", status));
+    fl_refused(CmdArm, ErrLocked, "ARM during a fill");
+    fl_refused(CmdLoadTiming, ErrLocked, "LOAD_TIMING during a fill");
+    fl_refused(CmdRunInit, ErrLocked, "RUN_INIT during a fill");
+    fl_refused(CmdFill, ErrLocked, "FILL during a fill");
+    fl_status(status);
+    sc_expect((status & EccStatusFillBusy) != 0,
+              $sformatf("ECC_STATUS %08h, the fill ended before the refusals were tried", status));
+    fl_wait_done(40_000, done);
+    sc_expect(fl_not_zero(FillBase, FillLarge) == 0, "range not zero after the fill");
+
+    // a host write queued
+    hold_scheduler();
+    start_line_write(1, ScOtherBase, random_line(), '1, t);
+    wait_done(t, 2000);
+    fl_refused(CmdFill, ErrLocked, "FILL with a host write queued");
+    release_scheduler();
+    done = cycle;
+    do u_apb.read_ok(RegState, state);
+    while ((state & StateWritesBusy) != 0 && cycle - done < 20_000);
+
+    // init running
+    default_init_table(1);
+    pw_write_table();
+    pw_start_table(reason);
+    sc_expect(reason == ErrNone, $sformatf("RUN_INIT refused, reason %0d", reason));
+    fl_refused(CmdFill, ErrLocked, "FILL while init runs");
+    done = cycle;
+    do u_apb.read_ok(RegState, state);
+    while ((state & StateInitBusy) != 0 && cycle - done < 20_000);
+
+    // and accepted again
+    fl_fill(reason);
+    sc_expect(reason == ErrNone, $sformatf("FILL after the refusals refused, reason %0d", reason));
+    fl_wait_done(40_000, done);
+  endtask
+
+  // Host reads during a fill get the old line or zero with OKAY, a line once zero stays zero, and
+  // each first R beat comes within the host read bound.
+  task automatic test_fill_host_reads();
+    localparam int Workers = 4;
+    localparam int ReadBound = 1024;
+    logic [31:0] reason;
+    longint zero_since[eph_burst_addr_t];
+    longint done;
+    bit filling = 1;
+    int old_reads = 0;
+    int zero_reads = 0;
+    int outside_reads = 0;
+    int slowest = 0;
+
+    set_watchdog(400_000);
+    sc_bring_up(FillBase, FillLarge);
+    sc_prefill(FillBase, FillLarge);
+    sc_prefill(ScOtherBase, 64);
+    fl_fill(reason);
+    sc_expect(reason == ErrNone, $sformatf("FILL refused, reason %0d", reason));
+
+    for (int w = 0; w < Workers; w++) begin
+      fork
+        automatic int id = w;
+        while (filling) begin
+          bit in_range = $urandom_range(3) != 0;
+          eph_burst_addr_t b = in_range ? FillBase + $urandom_range(FillLarge - 1) : ScOtherBase + $urandom_range(63);
+          eph_axi_txn t = u_axi.new_read(id, byte_of(b), 1);
+          logic [LineBits-1:0] seen;
+          int latency;
+          u_axi.start_read(t);
+          wait_done(t, 5000);
+          seen = read_line_of(t);
+          latency = int'(t.first_data_cycle - t.accept_cycle);
+          if (latency > slowest) slowest = latency;
+          sc_expect(latency <= ReadBound, $sformatf("read of line %07h during the fill took %0d cycles", b, latency));
+          sc_expect(t.resp.size() == 2 && t.resp[0] == RespOkay && t.resp[1] == RespOkay,
+                    $sformatf("read of line %07h during the fill answered %p", b, t.resp));
+          if (!in_range) begin
+            outside_reads++;
+            sc_expect(seen === sc_data[b], $sformatf("read of line %07h outside the range returned other data", b));
+          end else if (seen === '0) begin
+            zero_reads++;
+            if (!zero_since.exists(b) || zero_since[b] > t.accept_cycle) zero_since[b] = t.accept_cycle;
+          end else begin
+            old_reads++;
+            sc_expect(seen === sc_data[b], $sformatf("read of line %07h during the fill returned neither its data nor zero",
+                                                     b));
+            sc_expect(!zero_since.exists(b) || zero_since[b] > t.accept_cycle,
+                      $sformatf("read of line %07h accepted at cycle %0d returned old data after a zero read", b,
+                                t.accept_cycle));
+          end
+        end
+      join_none
+    end
+    fl_wait_done(60_000, done);
+    filling = 0;
+    wait fork;
+
+    $display("%s: %0d reads of old data, %0d of zero, %0d outside the range, slowest first beat %0d cycles",
+             test_name, old_reads, zero_reads, outside_reads, slowest);
+    sc_expect(old_reads + zero_reads >= 20, "fewer than 20 reads of the range during the fill");
+    sc_expect(fl_not_zero(FillBase, FillLarge) == 0, "range not zero after the fill");
+    for (int k = 0; k < 8; k++) begin
+      eph_burst_addr_t b = FillBase + $urandom_range(FillLarge - 1);
+      eph_axi_txn t = u_axi.new_read(k, byte_of(b), 1);
+      u_axi.start_read(t);
+      wait_done(t, 5000);
+      check_read_line(t, '0, "read after the fill");
+    end
+  endtask
