@@ -178,11 +178,25 @@ package eph_regs_pkg;
   localparam logic [31:0] EccStatusScrubBusy = 32'h4;
   localparam logic [31:0] EccStatusInjectArmed = 32'h8;
 
+  // source field of the ECC logs
+  localparam logic [1:0] EccSourceHost = 2'd0;
+  localparam logic [1:0] EccSourceRmw = 2'd1;
+  localparam logic [1:0] EccSourceScrub = 2'd2;
+
   // init table window
   localparam logic [11:0] RegInitTableBase = 12'h400;
   localparam logic [11:0] InitWordCmd = 12'h0;
   localparam logic [11:0] InitWordAddr = 12'h4;
   localparam logic [11:0] InitWordWait = 12'h8;
+
+  function automatic logic [31:0] ecc_ctrl_word(input bit check_enable, input bit scrub_enable,
+                                                 input int ce_threshold);
+    return {16'(ce_threshold), 14'd0, scrub_enable, check_enable};
+  endfunction
+
+  function automatic logic [31:0] ecc_inject_word(input logic [7:0] check, input int beat, input bit arm);
+    return {15'd0, arm, 4'd0, 4'(beat), check};
+  endfunction
 
   function automatic logic [1:0] state_power(input logic [31:0] state);
     return state[12:11];
