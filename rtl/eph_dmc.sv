@@ -239,6 +239,7 @@ module eph_dmc
   logic fill_busy;
   logic fill_done;
   logic writes_busy;
+  logic write_quiet;
   logic cap_port_valid;
   wq_req_t cap_port_req;
   logic cap_port_ready;
@@ -860,6 +861,7 @@ module eph_dmc
       .ret_read_slot(ret_read_slot),
       .ret_read_data(ret_read_data),
       .ret_read_error(ret_read_error),
+      .write_quiet(write_quiet),
       .quiet(data_quiet)
   );
 
@@ -950,7 +952,7 @@ module eph_dmc
   end
 
   // a write is queued or on its way to the DFI
-  assign writes_busy = !arm_ok || (wq_count != '0) || !data_quiet;
+  assign writes_busy = !arm_ok || (wq_count != '0) || !write_quiet;
 
   // DFI command output; the init player owns the bus while it runs
   always_comb begin
