@@ -538,6 +538,11 @@ while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of
 the ECC build are in their own files of ``dv/tests/ecc``.
 
+No run of the ECC list has finished on this revision, so none of its tests
+is known to pass, the ECC build's figures (zero loss, utilization, hit and
+conflict latency) are not measured, and ``make coverage`` has not merged the
+two builds. No cover point of the ECC build exists yet.
+
 Unit testbenches
 ----------------
 

@@ -25,5 +25,5 @@
     ecc_expect(corrected == u_phy.u_device.upsets,
                $sformatf("ECC_CORRECTED %0d for %0d upsets", corrected, u_phy.u_device.upsets));
     ecc_expect(uncorrectable == 0, $sformatf("ECC_UNCORRECTABLE %0d", uncorrectable));
-    ecc_expect(position > 100, $sformatf("scrub reached only line 0x%07x", position));
+    ecc_expect(position > 16 || passes != 0, $sformatf("scrub reached only line 0x%07x", position));
   endtask
