@@ -250,14 +250,15 @@
 
   // ECC_INJECT on host writes: data and check bits, the beat, arm clearing once the write is sent,
   // and what a read finds
+  typedef struct {
+    logic [31:0] data_bits;
+    logic [7:0] check_bits;
+    int beat;
+    bit flagged;
+  } ecc_injection_t;
+
   task automatic test_ecc_inject();
-    typedef struct {
-      logic [31:0] data_bits;
-      logic [7:0] check_bits;
-      int beat;
-      bit flagged;
-    } injection_t;
-    injection_t cases[5] = '{
+    ecc_injection_t cases[5] = '{
         '{32'h0000_0001, 8'h00, 4, 0},
         '{32'h0000_0000, 8'h80, 15, 0},
         '{32'h0000_0300, 8'h00, 7, 1},
