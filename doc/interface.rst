@@ -1598,8 +1598,9 @@ Host reads
 ~~~~~~~~~~
 
 A host read from DRAM returns corrected data with OKAY. An R beat whose 256
-bits hold an uncorrectable or poisoned codeword carries SLVERR and the data
-as read. The other R beat of the line is OKAY if its own codewords are. A
+bits hold an uncorrectable or poisoned codeword carries SLVERR. Its
+uncorrectable and poisoned codewords come as read and its other codewords
+corrected. The other R beat of the line is OKAY if its own codewords are. A
 read served from a queued write is not checked and is OKAY. A burst with any
 SLVERR beat is counted neither in HOST_READS nor in LAT_SUM, and
 LAT_MAX ignores it.
