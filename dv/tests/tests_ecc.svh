@@ -3,6 +3,9 @@
 `include "ecc/rmw_cases.svh"
 `include "ecc/capture_cases.svh"
 `include "ecc/target_cases.svh"
+`include "ecc/scrub_cases.svh"
+`include "ecc/fill_cases.svh"
+`include "ecc/ecc_reset_cases.svh"
 
   `EPH_TEST(ecc_registers)
   `EPH_TEST(ecc_host_corrected)
@@ -18,3 +21,19 @@
   `EPH_TEST(ecc_final_half)
   `EPH_TEST(ecc_arm_size)
   `EPH_TEST(ecc_zero_loss)
+  `EPH_TEST(scrub_correct)
+  `EPH_TEST(scrub_uncorrectable)
+  `EPH_TEST(scrub_drop_host)
+  `EPH_TEST(scrub_skip_unissued)
+  `EPH_TEST(scrub_capture_wrap)
+  `EPH_TEST(scrub_enable_clear)
+  `EPH_TEST(scrub_load_timing)
+  `EPH_TEST(scrub_before_init)
+  `EPH_TEST(scrub_power)
+  `EPH_TEST(scrub_read_writeback)
+  `EPH_TEST(fill_zero)
+  `EPH_TEST(fill_refusals)
+  `EPH_TEST(fill_host_reads)
+  `EPH_TEST(reset_mid_scrub)
+  `EPH_TEST(reset_mid_fill)
+  `EPH_TEST(reset_mid_rmw)

@@ -1,17 +1,13 @@
   // ECC registers right after a reset, with the reset values of the register table
   task automatic er_expect_reset_values();
     reset_value_t expected[$] = '{
-        '{RegEccCtrl, 32'h1}, '{RegEccInjectData, 0}, '{RegEccInject, 0}, '{RegScrubBase, 0},
+        '{RegEccCtrl, EccCtrlReset}, '{RegEccInjectData, 0}, '{RegEccInject, 0}, '{RegScrubBase, 0},
         '{RegScrubSize, 0}, '{RegScrubInterval, 1024}, '{RegScrubWait, 2048}, '{RegEccCorrected, 0},
         '{RegEccUncorrectable, 0}, '{RegEccCeAddr, 0}, '{RegEccCeInfo, 0}, '{RegEccUeAddr, 0},
         '{RegEccUeInfo, 0}, '{RegEccStatus, 0}, '{RegScrubPos, 0}, '{RegScrubPasses, 0},
         '{RegRmwCount, 0}, '{RegIrqStatus, 0}};
-    logic [31:0] word;
-    foreach (expected[i]) begin
-      u_apb.read_ok(expected[i].addr, word);
-      sc_expect(word == expected[i].value, $sformatf("register 0x%03x reads 0x%08x after reset, reset value 0x%08x",
-                                                     expected[i].addr, word, expected[i].value));
-    end
+    foreach (expected[i])
+      ecc_reg_expect(expected[i].addr, expected[i].value, $sformatf("register 0x%03x after reset", expected[i].addr));
   endtask
 
   // reset with traffic at the ports, then the block brought up again with a scrub range
@@ -20,10 +16,10 @@
     reset_in_traffic(test_name);
     er_expect_reset_values();
     sc_load(base, size, 16, 32, reason);
-    sc_expect(reason == ErrNone, $sformatf("LOAD_TIMING after reset refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("LOAD_TIMING after reset refused, reason %0d", reason));
     default_init_table(1);
     run_init(reason);
-    sc_expect(reason == ErrNone, $sformatf("RUN_INIT after reset refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("RUN_INIT after reset refused, reason %0d", reason));
   endtask
 
   // reset with a scrub line outstanding; the next pass corrects what the first did not reach
@@ -36,8 +32,8 @@
     set_watchdog(400_000);
     sc_bring_up(ScBase, 32, 16, 200);
     sc_prefill(ScBase, 32);
-    sc_flip(early, 4, 12);
-    sc_flip(late, 11, 38);
+    ecc_flip(early, 4, 12);
+    ecc_flip(late, 11, 38);
     sc_control(1);
     sc_wait_position(ScBase + 6, 20_000);
     wait_cycles($urandom_range(150));
@@ -49,10 +45,10 @@
     sc_wait_passes(1, 20_000);
     sc_stop();
     sc_read_regs(regs);
-    foreach (sc_data[b]) sc_expect_stored(b, sc_encoded(sc_data[b]), "after the pass that followed the reset");
-    sc_expect(regs.corrected == 1, $sformatf("ECC_CORRECTED %0d after the reset, only the late line's error expected",
+    foreach (sc_data[b]) ecc_expect_stored(b, sc_encoded(sc_data[b]), "after the pass that followed the reset");
+    ecc_expect(regs.corrected == 1, $sformatf("ECC_CORRECTED %0d after the reset, only the late line's error expected",
                                              regs.corrected));
-    sc_expect_log("correctable log", regs.ce_addr, regs.ce_info, late, 11, sc_syndrome(38));
+    ecc_expect_log(0, late, 11, sc_syndrome(38), EccSourceScrub, 0, "pass after the reset");
     void'(sc_check_walk(restarted, ScBase, "walk after the reset"));
   endtask
 
@@ -69,18 +65,18 @@
     start = 4 * cycle;
     writes_before = u_phy.u_device.count_wr;
     fl_fill(reason);
-    sc_expect(reason == ErrNone, $sformatf("FILL refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("FILL refused, reason %0d", reason));
     while (int'(u_phy.u_device.count_wr - writes_before) < cut && cycle - start / 4 < 20_000) @(posedge clk);
     $display("%s: reset at cycle %0d after %0d fill writes", test_name, cycle, fl_writes(start, FillBase, FillLarge));
     er_reset_and_restart(FillBase, FillLarge);
 
     start = 4 * cycle;
     fl_fill(reason);
-    sc_expect(reason == ErrNone, $sformatf("FILL after reset refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("FILL after reset refused, reason %0d", reason));
     fl_wait_done(40_000, done);
-    sc_expect(fl_writes(start, FillBase, FillLarge) == FillLarge,
+    ecc_expect(fl_writes(start, FillBase, FillLarge) == FillLarge,
               $sformatf("%0d fill writes after reset, expected %0d", fl_writes(start, FillBase, FillLarge), FillLarge));
-    sc_expect(fl_not_zero(FillBase, FillLarge) == 0, "range not zero after the fill that followed the reset");
+    ecc_expect(fl_not_zero(FillBase, FillLarge) == 0, "range not zero after the fill that followed the reset");
   endtask
 
   // reset between a read-modify-write's RD and its WR; a partial write after bring-up merges correctly
@@ -117,11 +113,10 @@
     strobes = 64'hff00_0000_0f00_00f0;
     start_line_write(2, b, line, strobes, t);
     wait_done(t, 5000);
-    sc_expect(t.bresp == RespOkay, $sformatf("partial write after reset answered %0d", t.bresp));
-    t = u_axi.new_read(3, byte_of(b), 1);
-    u_axi.start_read(t);
-    wait_done(t, 5000);
-    check_read_line(t, merge_line(old_line, line, strobes), "read after the read-modify-write that followed the reset");
+    ecc_expect(t.bresp == RespOkay, $sformatf("partial write after reset answered %0d", t.bresp));
+    ecc_read(b, t);
+    ecc_check_read(t, merge_line(old_line, line, strobes), RespOkay, RespOkay,
+                   "read after the read-modify-write that followed the reset");
     u_apb.read_ok(RegRmwCount, rmw_count);
-    sc_expect(rmw_count == 1, $sformatf("RMW_COUNT %0d after one read-modify-write", rmw_count));
+    ecc_expect(rmw_count == 1, $sformatf("RMW_COUNT %0d after one read-modify-write", rmw_count));
   endtask

@@ -14,7 +14,7 @@
       fl_status(status);
       if ((status & EccStatusFillDone) != 0) begin
         seen = cycle;
-        sc_expect((status & EccStatusFillBusy) == 0, $sformatf("ECC_STATUS %08h, fill_done with fill_busy", status));
+        ecc_expect((status & EccStatusFillBusy) == 0, $sformatf("ECC_STATUS %08h, fill_done with fill_busy", status));
         return;
       end
     end while (cycle - start <= timeout);
@@ -30,7 +30,7 @@
     logic [31:0] code;
     dmc_command(command, reason);
     u_apb.read_ok(RegCmdError, code);
-    sc_expect(reason == expected && code == expected,
+    ecc_expect(reason == expected && code == expected,
               $sformatf("%s: command %0h gave reason %0d, CMD_ERROR %0d, expected %0d", what, command, reason, code,
                         expected));
   endtask
@@ -38,7 +38,7 @@
   // stored lines of the range that are not zero data with valid check bits
   function automatic int fl_not_zero(input eph_burst_addr_t base, input int size);
     int lines = 0;
-    for (int i = 0; i < size; i++) if (sc_differing_beats(base + i, sc_encoded('0)) != 0) lines++;
+    for (int i = 0; i < size; i++) if (ecc_stored(base + i) !== sc_encoded('0)) lines++;
     return lines;
   endfunction
 
@@ -57,7 +57,6 @@
     logic [31:0] reason;
     logic [31:0] status;
     logic [31:0] state;
-    logic [31:0] irq_status;
     sc_regs_t regs;
     longint start;
     longint done;
@@ -69,50 +68,47 @@
     sc_prefill(FillBase - 1, Size + 2);
     u_apb.write_ok(RegIrqEnable, IrqFillDone);
     fl_status(status);
-    sc_expect((status & (EccStatusFillBusy | EccStatusFillDone)) == 0, $sformatf("ECC_STATUS %08h before FILL", status));
+    ecc_expect((status & (EccStatusFillBusy | EccStatusFillDone)) == 0, $sformatf("ECC_STATUS %08h before FILL", status));
 
     start = 4 * cycle;
     fl_fill(reason);
-    sc_expect(reason == ErrNone, $sformatf("FILL refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("FILL refused, reason %0d", reason));
     fl_status(status);
     u_apb.read_ok(RegState, state);
-    sc_expect((status & EccStatusFillBusy) != 0, $sformatf("ECC_STATUS %08h just after FILL, fill_busy expected", status));
-    sc_expect((state & StateWritesBusy) != 0, $sformatf("STATE %08h during the fill, WRITES_BUSY expected", state));
+    ecc_expect((status & EccStatusFillBusy) != 0, $sformatf("ECC_STATUS %08h just after FILL, fill_busy expected", status));
+    ecc_expect((state & StateWritesBusy) != 0, $sformatf("STATE %08h during the fill, WRITES_BUSY expected", state));
 
     // every fill write has left the DFI once fill_done is seen
     fl_wait_done(20_000, done);
     writes_at_done = fl_writes(start, FillBase, Size);
     not_zero_at_done = fl_not_zero(FillBase, Size);
     $display("%s: fill of %0d lines done after %0d cycles", test_name, Size, done - start / 4);
-    sc_expect(writes_at_done == Size, $sformatf("%0d WR in the range at fill_done, expected %0d", writes_at_done, Size));
-    sc_expect(not_zero_at_done == 0, $sformatf("%0d lines not yet zero at fill_done", not_zero_at_done));
+    ecc_expect(writes_at_done == Size, $sformatf("%0d WR in the range at fill_done, expected %0d", writes_at_done, Size));
+    ecc_expect(not_zero_at_done == 0, $sformatf("%0d lines not yet zero at fill_done", not_zero_at_done));
     for (int i = 0; i < Size; i++)
-      sc_expect(sc_count(start, CmdWr, FillBase + i) == 1,
+      ecc_expect(sc_count(start, CmdWr, FillBase + i) == 1,
                 $sformatf("line %07h written %0d times by the fill", FillBase + i, sc_count(start, CmdWr, FillBase + i)));
-    sc_expect_stored(FillBase - 1, sc_encoded(sc_data[FillBase-1]), "line below the range");
-    sc_expect_stored(FillBase + Size, sc_encoded(sc_data[FillBase+Size]), "line above the range");
+    ecc_expect_stored(FillBase - 1, sc_encoded(sc_data[FillBase-1]), "line below the range");
+    ecc_expect_stored(FillBase + Size, sc_encoded(sc_data[FillBase+Size]), "line above the range");
 
-    u_apb.read_ok(RegIrqStatus, irq_status);
-    sc_expect((irq_status & IrqFillDone) != 0 && irq, $sformatf("FILL_DONE interrupt not raised (IRQ_STATUS %08h, irq %b)",
-                                                              irq_status, irq));
-    u_apb.write_ok(RegIrqStatus, IrqFillDone);
+    ecc_expect(irq, "irq low with FILL_DONE enabled after the fill");
+    ecc_expect_irq(IrqFillDone, IrqFillDone, "end of the fill");
     wait_cycles(2);
-    sc_expect(!irq, "irq still high after FILL_DONE was cleared");
+    ecc_expect(!irq, "irq still high after FILL_DONE was cleared");
 
     // zero reads back with OKAY, and nothing is found
     for (int k = 0; k < 6; k++) begin
       eph_burst_addr_t b = FillBase + ((k < 2) ? k : (k < 4) ? Size - 1 - (k - 2) : $urandom_range(Size - 1));
-      eph_axi_txn t = u_axi.new_read(k, byte_of(b), 1);
-      u_axi.start_read(t);
-      wait_done(t, 5000);
-      check_read_line(t, '0, "read of a filled line");
+      eph_axi_txn t;
+      ecc_read(b, t);
+      ecc_check_read(t, '0, RespOkay, RespOkay, "read of a filled line");
     end
     sc_read_regs(regs);
-    sc_expect(regs.corrected == 0 && regs.uncorrectable == 0,
+    ecc_expect(regs.corrected == 0 && regs.uncorrectable == 0,
               $sformatf("ECC_CORRECTED %0d, ECC_UNCORRECTABLE %0d after reading filled lines", regs.corrected,
                         regs.uncorrectable));
     u_apb.read_ok(RegState, state);
-    sc_expect((state & StateWritesBusy) == 0, $sformatf("STATE %08h after the fill, WRITES_BUSY still set", state));
+    ecc_expect((state & StateWritesBusy) == 0, $sformatf("STATE %08h after the fill, WRITES_BUSY still set", state));
   endtask
 
   // FILL, ARM, LOAD_TIMING and RUN_INIT refused while their conditions fail
@@ -131,42 +127,42 @@
 
     // init not done
     sc_load(FillBase, 64, 16, 32, reason);
-    sc_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
     fl_refused(CmdFill, ErrLocked, "FILL before init");
     run_init(reason);
-    sc_expect(reason == ErrNone, $sformatf("RUN_INIT refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("RUN_INIT refused, reason %0d", reason));
 
     // empty range
     sc_load(FillBase, 0, 16, 32, reason);
-    sc_expect(reason == ErrNone, $sformatf("LOAD_TIMING of an empty scrub range refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("LOAD_TIMING of an empty scrub range refused, reason %0d", reason));
     fl_refused(CmdFill, ErrBuffer, "FILL with an empty range");
 
     // capture armed, then Done
     sc_load(FillBase, FillLarge, 16, 32, reason);
-    sc_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
     dmc_command(CmdArm, reason);
-    sc_expect(reason == ErrNone, $sformatf("ARM refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("ARM refused, reason %0d", reason));
     fl_refused(CmdFill, ErrLocked, "FILL while armed");
     dmc_command(CmdDisarm, reason);
-    sc_expect(reason == ErrNone, $sformatf("DISARM refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("DISARM refused, reason %0d", reason));
     done = cycle;
     do u_apb.read_ok(RegState, state);
     while ((state[2:0] != 3'(CapDone) || (state & StateWritesBusy) != 0) && cycle - done < 20_000);
     fl_fill(reason);
-    sc_expect(reason == ErrNone, $sformatf("FILL in state Done refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("FILL in state Done refused, reason %0d", reason));
 
     // during the fill
     fl_status(status);
-    sc_expect((status & EccStatusFillBusy) != 0, $sformatf("ECC_STATUS %08h, the fill is not running", status));
+    ecc_expect((status & EccStatusFillBusy) != 0, $sformatf("ECC_STATUS %08h, the fill is not running", status));
     fl_refused(CmdArm, ErrLocked, "ARM during a fill");
     fl_refused(CmdLoadTiming, ErrLocked, "LOAD_TIMING during a fill");
     fl_refused(CmdRunInit, ErrLocked, "RUN_INIT during a fill");
     fl_refused(CmdFill, ErrLocked, "FILL during a fill");
     fl_status(status);
-    sc_expect((status & EccStatusFillBusy) != 0,
+    ecc_expect((status & EccStatusFillBusy) != 0,
               $sformatf("ECC_STATUS %08h, the fill ended before the refusals were tried", status));
     fl_wait_done(40_000, done);
-    sc_expect(fl_not_zero(FillBase, FillLarge) == 0, "range not zero after the fill");
+    ecc_expect(fl_not_zero(FillBase, FillLarge) == 0, "range not zero after the fill");
 
     // a host write queued
     hold_scheduler();
@@ -182,7 +178,7 @@
     default_init_table(1);
     pw_write_table();
     pw_start_table(reason);
-    sc_expect(reason == ErrNone, $sformatf("RUN_INIT refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("RUN_INIT refused, reason %0d", reason));
     fl_refused(CmdFill, ErrLocked, "FILL while init runs");
     done = cycle;
     do u_apb.read_ok(RegState, state);
@@ -190,7 +186,7 @@
 
     // and accepted again
     fl_fill(reason);
-    sc_expect(reason == ErrNone, $sformatf("FILL after the refusals refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("FILL after the refusals refused, reason %0d", reason));
     fl_wait_done(40_000, done);
   endtask
 
@@ -213,7 +209,7 @@
     sc_prefill(FillBase, FillLarge);
     sc_prefill(ScOtherBase, 64);
     fl_fill(reason);
-    sc_expect(reason == ErrNone, $sformatf("FILL refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("FILL refused, reason %0d", reason));
 
     for (int w = 0; w < Workers; w++) begin
       fork
@@ -229,20 +225,20 @@
           seen = read_line_of(t);
           latency = int'(t.first_data_cycle - t.accept_cycle);
           if (latency > slowest) slowest = latency;
-          sc_expect(latency <= ReadBound, $sformatf("read of line %07h during the fill took %0d cycles", b, latency));
-          sc_expect(t.resp.size() == 2 && t.resp[0] == RespOkay && t.resp[1] == RespOkay,
+          ecc_expect(latency <= ReadBound, $sformatf("read of line %07h during the fill took %0d cycles", b, latency));
+          ecc_expect(t.resp.size() == 2 && t.resp[0] == RespOkay && t.resp[1] == RespOkay,
                     $sformatf("read of line %07h during the fill answered %p", b, t.resp));
           if (!in_range) begin
             outside_reads++;
-            sc_expect(seen === sc_data[b], $sformatf("read of line %07h outside the range returned other data", b));
+            ecc_expect(seen === sc_data[b], $sformatf("read of line %07h outside the range returned other data", b));
           end else if (seen === '0) begin
             zero_reads++;
             if (!zero_since.exists(b) || zero_since[b] > t.accept_cycle) zero_since[b] = t.accept_cycle;
           end else begin
             old_reads++;
-            sc_expect(seen === sc_data[b], $sformatf("read of line %07h during the fill returned neither its data nor zero",
+            ecc_expect(seen === sc_data[b], $sformatf("read of line %07h during the fill returned neither its data nor zero",
                                                      b));
-            sc_expect(!zero_since.exists(b) || zero_since[b] > t.accept_cycle,
+            ecc_expect(!zero_since.exists(b) || zero_since[b] > t.accept_cycle,
                       $sformatf("read of line %07h accepted at cycle %0d returned old data after a zero read", b,
                                 t.accept_cycle));
           end
@@ -255,13 +251,12 @@
 
     $display("%s: %0d reads of old data, %0d of zero, %0d outside the range, slowest first beat %0d cycles",
              test_name, old_reads, zero_reads, outside_reads, slowest);
-    sc_expect(old_reads + zero_reads >= 20, "fewer than 20 reads of the range during the fill");
-    sc_expect(fl_not_zero(FillBase, FillLarge) == 0, "range not zero after the fill");
+    ecc_expect(old_reads + zero_reads >= 20, "fewer than 20 reads of the range during the fill");
+    ecc_expect(fl_not_zero(FillBase, FillLarge) == 0, "range not zero after the fill");
     for (int k = 0; k < 8; k++) begin
       eph_burst_addr_t b = FillBase + $urandom_range(FillLarge - 1);
-      eph_axi_txn t = u_axi.new_read(k, byte_of(b), 1);
-      u_axi.start_read(t);
-      wait_done(t, 5000);
-      check_read_line(t, '0, "read after the fill");
+      eph_axi_txn t;
+      ecc_read(b, t);
+      ecc_check_read(t, '0, RespOkay, RespOkay, "read after the fill");
     end
   endtask

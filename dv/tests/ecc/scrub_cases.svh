@@ -3,19 +3,10 @@
   int sc_size = 16;
   int sc_wait = 32;
   logic [LineBits-1:0] sc_data[eph_burst_addr_t];
-  int unsigned sc_checks = 0;
-  final if (sc_checks != 0) $display("ecc: %0d checks made", sc_checks);
 
   // scrub and fill lines sit in bank index 1, away from the capture buffer's first index
   localparam eph_burst_addr_t ScBase = 27'h10200;
   localparam eph_burst_addr_t ScOtherBase = 27'h10a00;
-
-  typedef logic [BurstPhases*PhaseBits-1:0] sc_stored_t;
-
-  function automatic void sc_expect(input bit condition, input string what);
-    sc_checks++;
-    if (!condition) tb_error($sformatf("%s: %s", test_name, what));
-  endfunction
 
   task automatic sc_write_range(input eph_burst_addr_t base, input int size, input int interval,
                                 input int wait_limit);
@@ -41,11 +32,11 @@
     cfg_policy.idle_pd = 16'(idle_pd);
     cfg_policy.idle_sr = 16'd0;
     sc_write_range(base, size, interval, wait_limit);
-    bring_up();
+    ecc_bring_up();
   endtask
 
-  task automatic sc_control(input bit scrub, input int threshold = 0, input bit check = 1);
-    u_apb.write_ok(RegEccCtrl, {16'(threshold), 14'd0, scrub, check});
+  task automatic sc_control(input bit scrub, input int threshold = 0);
+    ecc_set_ctrl(1, scrub, threshold);
   endtask
 
   task automatic sc_reg(input logic [11:0] addr, output logic [31:0] value);
@@ -57,43 +48,29 @@
     for (int i = 0; i < size; i++) begin
       eph_burst_addr_t b = base + eph_burst_addr_t'(i);
       sc_data[b] = random_line();
-      dram_write_line(b, sc_data[b]);
+      ecc_plant(b, sc_data[b]);
     end
   endfunction
 
-  function automatic sc_stored_t sc_encoded(input logic [LineBits-1:0] data);
-    return sc_stored_t'(eph_ecc_ref_pkg::ecc_ref_encode_line(data));
+  function automatic ecc_line_t sc_encoded(input logic [LineBits-1:0] data);
+    return eph_ecc_ref_pkg::ecc_ref_encode_line(data);
   endfunction
 
-  function automatic logic [PhaseBits/2-1:0] sc_bit(input int position);
-    return (PhaseBits / 2)'(1) << position;
-  endfunction
-
-  // one flipped data bit (0 to 31) or check bit (32 to 39) of a beat
-  function automatic void sc_flip(input eph_burst_addr_t b, input int beat, input int position);
-    dram_flip(b, beat, sc_bit(position));
-  endfunction
-
+  // syndrome of a flipped data bit (0 to 31) or check bit (32 to 39)
   function automatic logic [7:0] sc_syndrome(input int position);
     return position < 32 ? eph_ecc_ref_pkg::RefEccColumns[position] : 8'(1) << (position - 32);
   endfunction
 
-  function automatic logic [39:0] sc_beat(input sc_stored_t line, input int beat);
+  function automatic logic [39:0] sc_beat(input ecc_line_t line, input int beat);
     return line[40*beat+:40];
   endfunction
 
-  // stored beats of a line that differ from the given ones
-  function automatic int sc_differing_beats(input eph_burst_addr_t b, input sc_stored_t expected);
-    sc_stored_t seen = dram_read_stored(b);
-    int differing = 0;
-    for (int beat = 0; beat < 16; beat++) if (sc_beat(seen, beat) !== sc_beat(expected, beat)) differing++;
-    return differing;
-  endfunction
-
-  function automatic void sc_expect_stored(input eph_burst_addr_t b, input sc_stored_t expected, input string what);
-    int differing = sc_differing_beats(b, expected);
-    sc_expect(differing == 0, $sformatf("%s: line %07h has %0d stored beats other than expected\n  %0160x\n  expected\n  %0160x",
-                                        what, b, differing, dram_read_stored(b), expected));
+  // codewords of a line whose syndrome is not zero
+  function automatic int sc_dirty(input eph_burst_addr_t b);
+    ecc_line_t line = ecc_stored(b);
+    int dirty = 0;
+    for (int beat = 0; beat < 16; beat++) if (eph_ecc_ref_pkg::ecc_ref_syndrome(sc_beat(line, beat)) != 0) dirty++;
+    return dirty;
   endfunction
 
   // burst address of a device log entry
@@ -155,7 +132,7 @@
       end
       expected = (longint'(expected) + 1 >= longint'(sc_base) + longint'(sc_size)) ? sc_base : expected + 1;
     end
-    sc_checks++;
+    ecc_checks++;
     return lines.size();
   endfunction
 
@@ -211,17 +188,13 @@
       sc_reg(RegEccStatus, status);
       u_apb.read_ok(RegState, state);
     end while (((status & EccStatusScrubBusy) != 0 || (state & StateWritesBusy) != 0) && cycle - start < 20000);
-    sc_expect((status & EccStatusScrubBusy) == 0, "ECC_STATUS.scrub_busy still set 20000 cycles after the enable was cleared");
+    ecc_expect((status & EccStatusScrubBusy) == 0, "ECC_STATUS.scrub_busy still set 20000 cycles after the enable was cleared");
     wait_cycles(sc_wait + 200);
   endtask
 
   typedef struct {
     logic [31:0] corrected;
     logic [31:0] uncorrectable;
-    logic [31:0] ce_addr;
-    logic [31:0] ce_info;
-    logic [31:0] ue_addr;
-    logic [31:0] ue_info;
     logic [31:0] status;
     logic [31:0] position;
     logic [31:0] passes;
@@ -230,31 +203,12 @@
   task automatic sc_read_regs(output sc_regs_t regs);
     sc_reg(RegEccCorrected, regs.corrected);
     sc_reg(RegEccUncorrectable, regs.uncorrectable);
-    sc_reg(RegEccCeAddr, regs.ce_addr);
-    sc_reg(RegEccCeInfo, regs.ce_info);
-    sc_reg(RegEccUeAddr, regs.ue_addr);
-    sc_reg(RegEccUeInfo, regs.ue_info);
     sc_reg(RegEccStatus, regs.status);
     sc_reg(RegScrubPos, regs.position);
     sc_reg(RegScrubPasses, regs.passes);
-    $display("%s: ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d CE %07h/%08h UE %07h/%08h STATUS %08h POS %07h PASSES %0d",
-             test_name, regs.corrected, regs.uncorrectable, regs.ce_addr, regs.ce_info, regs.ue_addr, regs.ue_info,
-             regs.status, regs.position, regs.passes);
+    $display("%s: ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d ECC_STATUS %08h SCRUB_POS %07h SCRUB_PASSES %0d", test_name,
+             regs.corrected, regs.uncorrectable, regs.status, regs.position, regs.passes);
   endtask
-
-  // log word: beat [3:0], syndrome [15:8], source [17:16], poisoned [18], valid [31]
-  function automatic void sc_expect_log(input string name, input logic [31:0] addr, input logic [31:0] info,
-                                        input eph_burst_addr_t b, input int beat, input logic [7:0] syndrome,
-                                        input bit poisoned = 0);
-    logic [31:0] expected = {1'b1, 12'd0, poisoned, 2'(ReadScrub), syndrome, 4'd0, 4'(beat)};
-    sc_expect(addr == 32'(b), $sformatf("%s address %07h, expected %07h", name, addr, b));
-    sc_expect(info == expected, $sformatf("%s info %08h, expected %08h (beat %0d, syndrome %02h, source 2%s)", name,
-                                          info, expected, beat, syndrome, poisoned ? ", poisoned" : ""));
-  endfunction
-
-  function automatic void sc_expect_clear_log(input string name, input logic [31:0] info);
-    sc_expect(info[31] == 1'b0, $sformatf("%s valid with nothing to log (info %08h)", name, info));
-  endfunction
 
   // every SCRUB_POS sample lies in the range
   task automatic sc_sample_positions(input int samples, input int spacing, output int outside);
@@ -275,55 +229,52 @@
     longint start;
     int reads;
     int outside;
-    logic [31:0] irq_status;
 
     set_watchdog(200_000);
     sc_bring_up(ScBase, 16);
     sc_prefill(ScBase, 16);
     data_line = ScBase + 5;
     check_line = ScBase + 11;
-    sc_flip(data_line, 6, 13);
-    sc_flip(check_line, 15, 34);
+    ecc_flip(data_line, 6, 13);
+    ecc_flip(check_line, 15, 34);
     u_apb.write_ok(RegIrqEnable, IrqEccCorrected);
 
     start = 4 * cycle;
     sc_control(1, 2);
     sc_sample_positions(40, 50, outside);
-    sc_expect(outside == 0, $sformatf("%0d SCRUB_POS samples outside the range", outside));
+    ecc_expect(outside == 0, $sformatf("%0d SCRUB_POS samples outside the range", outside));
     sc_wait_passes(2, 40_000);
     sc_stop(2);
     sc_read_regs(regs);
 
-    foreach (sc_data[b]) sc_expect_stored(b, sc_encoded(sc_data[b]), "after the pass");
-    sc_expect(sc_count(start, CmdWr, data_line) == 1,
+    foreach (sc_data[b]) ecc_expect_stored(b, sc_encoded(sc_data[b]), "after the pass");
+    ecc_expect(sc_count(start, CmdWr, data_line) == 1,
               $sformatf("%0d write-backs of the line with the data bit error", sc_count(start, CmdWr, data_line)));
-    sc_expect(sc_count(start, CmdWr, check_line) == 1,
+    ecc_expect(sc_count(start, CmdWr, check_line) == 1,
               $sformatf("%0d write-backs of the line with the check bit error", sc_count(start, CmdWr, check_line)));
     foreach (sc_data[b])
       if (b != data_line && b != check_line)
-        sc_expect(sc_count(start, CmdWr, b) == 0, $sformatf("clean line %07h written", b));
+        ecc_expect(sc_count(start, CmdWr, b) == 0, $sformatf("clean line %07h written", b));
 
     reads = sc_check_walk(start, ScBase, "scrub pass");
-    sc_expect(regs.corrected == 2, $sformatf("ECC_CORRECTED %0d, expected 2", regs.corrected));
-    sc_expect(regs.uncorrectable == 0, $sformatf("ECC_UNCORRECTABLE %0d, expected 0", regs.uncorrectable));
-    sc_expect_log("correctable log", regs.ce_addr, regs.ce_info, data_line, 6, sc_syndrome(13));
-    sc_expect_clear_log("uncorrectable log", regs.ue_info);
-    sc_expect(regs.passes == 32'(reads / sc_size),
+    ecc_expect(regs.corrected == 2, $sformatf("ECC_CORRECTED %0d, expected 2", regs.corrected));
+    ecc_expect(regs.uncorrectable == 0, $sformatf("ECC_UNCORRECTABLE %0d, expected 0", regs.uncorrectable));
+    ecc_expect_log(0, data_line, 6, sc_syndrome(13), EccSourceScrub, 0, "scrub pass");
+    ecc_expect_log_empty(1, "scrub pass");
+    ecc_expect(regs.passes == 32'(reads / sc_size),
               $sformatf("SCRUB_PASSES %0d after %0d line reads of a %0d-line range", regs.passes, reads, sc_size));
-    sc_expect(sc_in_range(eph_burst_addr_t'(regs.position), sc_base, sc_size),
+    ecc_expect(sc_in_range(eph_burst_addr_t'(regs.position), sc_base, sc_size),
               $sformatf("SCRUB_POS %07h outside the range", regs.position));
 
-    u_apb.read_ok(RegIrqStatus, irq_status);
-    sc_expect((irq_status & IrqEccCorrected) != 0 && irq, $sformatf("ECC_CORRECTED interrupt not raised (IRQ_STATUS %08h, irq %b)",
-                                                                  irq_status, irq));
-    u_apb.write_ok(RegIrqStatus, IrqEccCorrected);
+    ecc_expect(irq, "irq low with ECC_CORRECTED enabled after the threshold was reached");
+    ecc_expect_irq(IrqEccCorrected, IrqEccCorrected, "ECC_CORRECTED at the threshold of 2");
     wait_cycles(2);
-    sc_expect(!irq, "irq still high after the ECC_CORRECTED bit was cleared");
+    ecc_expect(!irq, "irq still high after the ECC_CORRECTED bit was cleared");
 
     // the counters clear together
     u_apb.write_ok(RegCounterClear, 32'd1);
     sc_read_regs(regs);
-    sc_expect(regs.corrected == 0 && regs.passes == 0, "ECC_CORRECTED or SCRUB_PASSES not cleared by COUNTER_CLEAR");
+    ecc_expect(regs.corrected == 0 && regs.passes == 0, "ECC_CORRECTED or SCRUB_PASSES not cleared by COUNTER_CLEAR");
   endtask
 
   // uncorrectable and poisoned codewords are counted and logged and never written back
@@ -332,14 +283,13 @@
     eph_burst_addr_t poison_line = ScBase + 2;
     eph_burst_addr_t double_line = ScBase + 7;
     eph_burst_addr_t mixed_line = ScBase + 12;
-    sc_stored_t poison_stored;
-    sc_stored_t double_stored;
-    sc_stored_t mixed_expected;
+    ecc_line_t poison_stored;
+    ecc_line_t double_stored;
+    ecc_line_t mixed_expected;
     logic [31:0] mixed_data;
     longint start;
     int reads;
     int flagged;
-    logic [31:0] irq_status;
     logic [31:0] reason;
 
     set_watchdog(200_000);
@@ -347,19 +297,17 @@
     sc_prefill(ScBase, 16);
     u_apb.write_ok(RegIrqEnable, IrqEccUncorrectable);
 
-    dram_flip(poison_line, 9, {8'h1f, 32'd0});
-    poison_stored = dram_read_stored(poison_line);
-    sc_flip(double_line, 4, 3);
-    sc_flip(double_line, 4, 17);
-    double_stored = dram_read_stored(double_line);
+    ecc_poison(poison_line, 9);
+    poison_stored = ecc_stored(poison_line);
+    ecc_flip(double_line, 4, 3, 17);
+    double_stored = ecc_stored(double_line);
 
     // beat 1 corrected, beat 10 written back poisoned with its data as read
-    sc_flip(mixed_line, 1, 30);
-    sc_flip(mixed_line, 10, 0);
-    sc_flip(mixed_line, 10, 1);
+    ecc_flip(mixed_line, 1, 30);
+    ecc_flip(mixed_line, 10, 0, 1);
     mixed_expected = sc_encoded(sc_data[mixed_line]);
     mixed_data = sc_data[mixed_line][32*10+:32] ^ 32'h3;
-    mixed_expected[40*10+:40] = sc_stored_t'(eph_ecc_ref_pkg::ecc_ref_poison(mixed_data));
+    mixed_expected[40*10+:40] = ecc_line_t'(eph_ecc_ref_pkg::ecc_ref_poison(mixed_data));
 
     start = 4 * cycle;
     sc_control(1);
@@ -367,47 +315,45 @@
     sc_stop();
     sc_read_regs(regs);
 
-    sc_expect_stored(poison_line, poison_stored, "poisoned line");
-    sc_expect_stored(double_line, double_stored, "double-error line");
-    sc_expect_stored(mixed_line, mixed_expected, "line with a correctable and an uncorrectable codeword");
-    sc_expect(sc_count(start, CmdWr, poison_line) == 0, "poisoned line written back");
-    sc_expect(sc_count(start, CmdWr, double_line) == 0, "double-error line written back");
-    sc_expect(sc_count(start, CmdWr, mixed_line) == 1,
+    ecc_expect_stored(poison_line, poison_stored, "poisoned line");
+    ecc_expect_stored(double_line, double_stored, "double-error line");
+    ecc_expect_stored(mixed_line, mixed_expected, "line with a correctable and an uncorrectable codeword");
+    ecc_expect(sc_count(start, CmdWr, poison_line) == 0, "poisoned line written back");
+    ecc_expect(sc_count(start, CmdWr, double_line) == 0, "double-error line written back");
+    ecc_expect(sc_count(start, CmdWr, mixed_line) == 1,
               $sformatf("%0d write-backs of the mixed line, expected 1", sc_count(start, CmdWr, mixed_line)));
     foreach (sc_data[b])
       if (b != poison_line && b != double_line && b != mixed_line)
-        sc_expect_stored(b, sc_encoded(sc_data[b]), "clean line");
+        ecc_expect_stored(b, sc_encoded(sc_data[b]), "clean line");
 
     // every read of the three lines finds one flagged codeword
     reads = sc_check_walk(start, ScBase, "scrub pass");
     flagged = sc_count(start, CmdRd, poison_line) + sc_count(start, CmdRd, double_line) +
               sc_count(start, CmdRd, mixed_line);
-    sc_expect(regs.uncorrectable == 32'(flagged),
+    ecc_expect(regs.uncorrectable == 32'(flagged),
               $sformatf("ECC_UNCORRECTABLE %0d, %0d reads of the three lines each found one", regs.uncorrectable,
                         flagged));
-    sc_expect(regs.corrected == 1, $sformatf("ECC_CORRECTED %0d, expected 1", regs.corrected));
-    sc_expect_log("uncorrectable log", regs.ue_addr, regs.ue_info, poison_line, 9, 8'h1f, 1);
-    sc_expect_log("correctable log", regs.ce_addr, regs.ce_info, mixed_line, 1, sc_syndrome(30));
-    sc_expect(regs.passes == 32'(reads / sc_size), $sformatf("SCRUB_PASSES %0d after %0d line reads", regs.passes,
+    ecc_expect(regs.corrected == 1, $sformatf("ECC_CORRECTED %0d, expected 1", regs.corrected));
+    ecc_expect_log(1, poison_line, 9, eph_ecc_ref_pkg::RefEccPoison, EccSourceScrub, 1, "scrub pass");
+    ecc_expect_log(0, mixed_line, 1, sc_syndrome(30), EccSourceScrub, 0, "scrub pass");
+    ecc_expect(regs.passes == 32'(reads / sc_size), $sformatf("SCRUB_PASSES %0d after %0d line reads", regs.passes,
                                                             reads));
-    u_apb.read_ok(RegIrqStatus, irq_status);
-    sc_expect((irq_status & IrqEccUncorrectable) != 0 && irq,
-              $sformatf("ECC_UNCORRECTABLE interrupt not raised (IRQ_STATUS %08h)", irq_status));
+    ecc_expect(irq, "irq low with ECC_UNCORRECTABLE enabled after the log took a codeword");
+    ecc_expect_irq(IrqEccUncorrectable, IrqEccUncorrectable, "uncorrectable log taken");
 
     // a cleared log takes the next one found, here the double error
-    u_apb.write_ok(RegEccLogClear, 32'h2);
-    sc_read_regs(regs);
-    sc_expect_clear_log("uncorrectable log after ECC_LOG_CLEAR", regs.ue_info);
-    sc_expect(regs.ce_info[31], "correctable log cleared by clearing the uncorrectable one");
+    u_apb.write_ok(RegEccLogClear, EccLogClearUncorrectable);
+    ecc_expect_log_empty(1, "after ECC_LOG_CLEAR");
+    ecc_expect_log(0, mixed_line, 1, sc_syndrome(30), EccSourceScrub, 0, "after clearing the uncorrectable log");
     start = 4 * cycle;
     sc_load(ScBase + 5, 4, 16, 32, reason);
-    sc_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
     sc_control(1);
     sc_wait_passes(1, 20_000);
     sc_stop();
     sc_read_regs(regs);
-    sc_expect_log("uncorrectable log after a pass of a smaller range", regs.ue_addr, regs.ue_info, double_line, 4,
-                  sc_syndrome(3) ^ sc_syndrome(17));
+    ecc_expect_log(1, double_line, 4, sc_syndrome(3) ^ sc_syndrome(17), EccSourceScrub, 0,
+                   "pass of a smaller range");
   endtask
 
   // Starts the host's full-line write a few cycles after the scrub's RD of the line is seen, so that it
@@ -426,39 +372,37 @@
     eph_burst_addr_t lines[3] = '{ScBase + 1, ScBase + 4, ScBase + 6};
     int delays[3] = '{0, 1, 3};
     logic [LineBits-1:0] host_line[3];
-    longint start;
 
     set_watchdog(200_000);
     sc_bring_up(ScBase, 8);
     sc_prefill(ScBase, 8);
-    start = 4 * cycle;
 
     // one line a run, each walk starting at the base
     foreach (lines[i]) begin
       longint read_clock;
       eph_axi_txn t;
-      sc_flip(lines[i], 5 * i, 7 * i + 3);
+      ecc_flip(lines[i], 5 * i, 7 * i + 3);
       host_line[i] = random_line();
       sc_control(1);
       sc_write_after_read(lines[i], host_line[i], delays[i], read_clock, t);
-      sc_expect(t.bresp == RespOkay, $sformatf("host write to line %07h answered %0d", lines[i], t.bresp));
+      ecc_expect(t.bresp == RespOkay, $sformatf("host write to line %07h answered %0d", lines[i], t.bresp));
       sc_stop();
 
       // a write-back that went ahead of the host write would show as a second WR after the RD
       $display("%s: line %07h read at clock %0d, AW accepted at cycle %0d, %0d WR after the read", test_name,
                lines[i], read_clock, t.accept_cycle, sc_count(read_clock, CmdWr, lines[i]));
-      sc_expect(sc_count(read_clock, CmdWr, lines[i]) == 1,
+      ecc_expect(sc_count(read_clock, CmdWr, lines[i]) == 1,
                 $sformatf("line %07h has %0d WR after the scrub read, the host write alone expected", lines[i],
                           sc_count(read_clock, CmdWr, lines[i])));
-      sc_expect_stored(lines[i], sc_encoded(host_line[i]), "line written by the host after the scrub read");
+      ecc_expect_stored(lines[i], sc_encoded(host_line[i]), "line written by the host after the scrub read");
     end
 
     sc_read_regs(regs);
-    sc_expect(regs.corrected == 3, $sformatf("ECC_CORRECTED %0d, each of the 3 scrub reads found one correctable codeword",
+    ecc_expect(regs.corrected == 3, $sformatf("ECC_CORRECTED %0d, each of the 3 scrub reads found one correctable codeword",
                                              regs.corrected));
-    sc_expect_log("correctable log", regs.ce_addr, regs.ce_info, lines[0], 0, sc_syndrome(3));
+    ecc_expect_log(0, lines[0], 0, sc_syndrome(3), EccSourceScrub, 0, "dropped write-backs");
     foreach (sc_data[b])
-      if (b != lines[0] && b != lines[1] && b != lines[2]) sc_expect_stored(b, sc_encoded(sc_data[b]), "clean line");
+      if (b != lines[0] && b != lines[1] && b != lines[2]) ecc_expect_stored(b, sc_encoded(sc_data[b]), "clean line");
   endtask
 
   // a line with an unissued write is skipped, and the walk moves on
@@ -476,7 +420,7 @@
     cfg_policy.phyupd_limit = 12'd100;
     sc_bring_up(ScBase, 4);
     sc_prefill(ScBase, 4);
-    sc_flip(held, 2, 9);
+    ecc_flip(held, 2, 9);
 
     hold_scheduler();
     start_line_write(1, held, host_line, '1, t);
@@ -485,7 +429,7 @@
     sc_control(1);
     wait_cycles(60);
     sc_reg(RegScrubPos, position);
-    sc_expect(position == 32'(held + 1), $sformatf("SCRUB_POS %07h with the first line's write unissued, expected %07h",
+    ecc_expect(position == 32'(held + 1), $sformatf("SCRUB_POS %07h with the first line's write unissued, expected %07h",
                                                   position, held + 1));
     release_scheduler();
 
@@ -493,13 +437,13 @@
     sc_stop();
     host_wr = sc_first(start, CmdWr, held);
     first_read = sc_first(start, CmdRd, held);
-    sc_expect(host_wr >= 0, "host write never issued");
-    sc_expect(first_read > host_wr, $sformatf("line read by the scrub at clock %0d, its write issued at %0d", first_read,
+    ecc_expect(host_wr >= 0, "host write never issued");
+    ecc_expect(first_read > host_wr, $sformatf("line read by the scrub at clock %0d, its write issued at %0d", first_read,
                                               host_wr));
-    sc_expect(sc_count(start, CmdWr, held) == 1, "line with the unissued write written twice");
+    ecc_expect(sc_count(start, CmdWr, held) == 1, "line with the unissued write written twice");
     void'(sc_check_walk(start, held + 1, "walk after the skipped line"));
-    sc_expect_stored(held, sc_encoded(host_line), "skipped line");
-    for (int i = 1; i < 4; i++) sc_expect_stored(ScBase + i, sc_encoded(sc_data[ScBase+i]), "scrubbed line");
+    ecc_expect_stored(held, sc_encoded(host_line), "skipped line");
+    for (int i = 1; i < 4; i++) ecc_expect_stored(ScBase + i, sc_encoded(sc_data[ScBase+i]), "scrubbed line");
   endtask
 
   // Scrub over the trace buffer while capture wraps it. Flips are planted only while a full pass still
@@ -511,9 +455,7 @@
     bit planted[eph_burst_addr_t];
     sc_regs_t regs;
     logic [31:0] passes;
-    longint armed_records;
     longint start;
-    int flagged = 0;
     int dirty = 0;
 
     set_watchdog(1_500_000);
@@ -536,13 +478,12 @@
       do b = eph_burst_addr_t'(buffer.base) + eph_burst_addr_t'($urandom_range(int'(buffer.size) - 1));
       while (planted.exists(b) && planted.num() < int'(buffer.size));
       planted[b] = 1;
-      sc_flip(b, $urandom_range(15), $urandom_range(39));
+      ecc_flip(b, $urandom_range(15), $urandom_range(39));
       wait_cycles(150);
       sc_reg(RegScrubPasses, passes);
     end
     sc_wait_passes(3, 400_000);
 
-    armed_records = u_streams.records_driven;
     u_streams.trigger_next[2] = 1;
     cap_wait_state(3'(CapDone), 100_000);
     cap_quiesce();
@@ -556,13 +497,13 @@
     cap_check_capture(capture);
 
     for (int i = 0; i < int'(buffer.size); i++) begin
-      sc_stored_t line = dram_read_stored(eph_burst_addr_t'(buffer.base) + i);
+      ecc_line_t line = ecc_stored(eph_burst_addr_t'(buffer.base) + i);
       for (int beat = 0; beat < 16; beat++)
         if (eph_ecc_ref_pkg::ecc_ref_syndrome(sc_beat(line, beat)) != 0) dirty++;
     end
-    sc_expect(dirty == 0, $sformatf("%0d stored codewords of the buffer not clean at the end", dirty));
-    sc_expect(regs.uncorrectable == 0, $sformatf("ECC_UNCORRECTABLE %0d with single flips only", regs.uncorrectable));
-    sc_expect(regs.corrected <= 32'(planted.num()),
+    ecc_expect(dirty == 0, $sformatf("%0d stored codewords of the buffer not clean at the end", dirty));
+    ecc_expect(regs.uncorrectable == 0, $sformatf("ECC_UNCORRECTABLE %0d with single flips only", regs.uncorrectable));
+    ecc_expect(regs.corrected <= 32'(planted.num()),
               $sformatf("ECC_CORRECTED %0d above the %0d flips planted", regs.corrected, planted.num()));
     $display("%s: %0d flips planted, %0d corrected, %0d scrub passes, %0d records stored", test_name, planted.num(),
              regs.corrected, regs.passes, capture.stored);
@@ -581,21 +522,21 @@
     set_watchdog(200_000);
     sc_bring_up(ScBase, 8, 16, 600);
     sc_prefill(ScBase, 8);
-    sc_flip(outstanding, 7, 36);
+    ecc_flip(outstanding, 7, 36);
     sc_control(1);
     sc_wait_position(outstanding, 20_000);
     cleared = 4 * cycle;
     sc_control(0);
     sc_reg(RegEccCtrl, control);
-    sc_expect(control == 32'h1, $sformatf("ECC_CTRL %08h after clearing scrub_enable", control));
+    ecc_expect(control == 32'h1, $sformatf("ECC_CTRL %08h after clearing scrub_enable", control));
 
     wait_cycles(3 * sc_wait + 1000);
     read_clock = sc_first(cleared, CmdRd, outstanding);
-    sc_expect(read_clock >= 0, "outstanding line not read after the enable was cleared");
-    sc_expect(sc_count(cleared, CmdWr, outstanding) == 1, "outstanding line's write-back missing");
-    sc_expect_stored(outstanding, sc_encoded(sc_data[outstanding]), "outstanding line");
+    ecc_expect(read_clock >= 0, "outstanding line not read after the enable was cleared");
+    ecc_expect(sc_count(cleared, CmdWr, outstanding) == 1, "outstanding line's write-back missing");
+    ecc_expect_stored(outstanding, sc_encoded(sc_data[outstanding]), "outstanding line");
     sc_range_reads(cleared, ScBase, 8, lines, clocks);
-    sc_expect(lines.size() == 1, $sformatf("%0d lines read after the enable was cleared, only the outstanding one expected",
+    ecc_expect(lines.size() == 1, $sformatf("%0d lines read after the enable was cleared, only the outstanding one expected",
                                            lines.size()));
 
     enabled = 4 * cycle;
@@ -603,7 +544,7 @@
     sc_wait_passes(1, 40_000);
     sc_stop();
     sc_range_reads(enabled, ScBase, 8, lines, clocks);
-    sc_expect(lines.size() > 0 && lines[0] == ScBase,
+    ecc_expect(lines.size() > 0 && lines[0] == ScBase,
               $sformatf("first line after the enable was set again is %07h, the base is %07h",
                         lines.size() > 0 ? lines[0] : '1, ScBase));
     void'(sc_check_walk(enabled, ScBase, "walk after the enable was set again"));
@@ -621,31 +562,31 @@
     sc_bring_up(ScBase, 8, 16, 600);
     sc_prefill(ScBase, 8);
     sc_prefill(ScOtherBase, 8);
-    sc_flip(outstanding, 12, 31);
+    ecc_flip(outstanding, 12, 31);
 
     // a new range
     sc_control(1);
     sc_wait_position(outstanding, 20_000);
     loaded = 4 * cycle;
     sc_load(ScOtherBase, 8, 16, 600, reason);
-    sc_expect(reason == ErrNone, $sformatf("LOAD_TIMING with a scrub line outstanding refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("LOAD_TIMING with a scrub line outstanding refused, reason %0d", reason));
     wait_cycles(3 * sc_wait + 1000);
-    sc_expect(sc_first(loaded, CmdRd, outstanding) >= 0, "outstanding line not read after LOAD_TIMING");
-    sc_expect(sc_count(loaded, CmdWr, outstanding) == 1, "outstanding line's write-back missing after LOAD_TIMING");
-    sc_expect_stored(outstanding, sc_encoded(sc_data[outstanding]), "outstanding line");
+    ecc_expect(sc_first(loaded, CmdRd, outstanding) >= 0, "outstanding line not read after LOAD_TIMING");
+    ecc_expect(sc_count(loaded, CmdWr, outstanding) == 1, "outstanding line's write-back missing after LOAD_TIMING");
+    ecc_expect_stored(outstanding, sc_encoded(sc_data[outstanding]), "outstanding line");
     sc_range_reads(loaded, ScBase, 8, lines, clocks);
-    sc_expect(lines.size() == 1, $sformatf("%0d lines of the old range read after LOAD_TIMING", lines.size()));
+    ecc_expect(lines.size() == 1, $sformatf("%0d lines of the old range read after LOAD_TIMING", lines.size()));
     void'(sc_check_walk(loaded, ScOtherBase, "walk of the new range"));
 
     // the same range again restarts at its base
     sc_wait_position(ScOtherBase + 4, 20_000);
     loaded = 4 * cycle;
     sc_load(ScOtherBase, 8, 16, 600, reason);
-    sc_expect(reason == ErrNone, $sformatf("second LOAD_TIMING refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("second LOAD_TIMING refused, reason %0d", reason));
     sc_wait_passes(1, 40_000);
     sc_stop();
     sc_range_reads(loaded, ScOtherBase, 8, lines, clocks);
-    sc_expect(lines.size() >= 2 && lines[0] == ScOtherBase + 4 && lines[1] == ScOtherBase,
+    ecc_expect(lines.size() >= 2 && lines[0] == ScOtherBase + 4 && lines[1] == ScOtherBase,
               $sformatf("after LOAD_TIMING of the same range the reads are %p, expected the outstanding line then the base",
                         lines));
   endtask
@@ -665,21 +606,21 @@
     sc_prefill(ScBase, 8);
     for (int polls = 0; polls < 1000 && (state & StatePhyReady) == 0; polls++) u_apb.read_ok(RegState, state);
     sc_load(ScBase, 8, 16, 32, reason);
-    sc_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
     sc_control(1);
     commands = u_phy.u_device.log.size();
     wait_cycles(3000);
     sc_reg(RegEccCtrl, control);
-    sc_expect(control == 32'h3, $sformatf("ECC_CTRL %08h before init, enable written", control));
-    sc_expect(u_phy.u_device.log.size() == commands,
+    ecc_expect(control == 32'h3, $sformatf("ECC_CTRL %08h before init, enable written", control));
+    ecc_expect(u_phy.u_device.log.size() == commands,
               $sformatf("%0d commands before RUN_INIT with scrubbing enabled", u_phy.u_device.log.size() - commands));
 
     init_start = 4 * cycle;
     run_init(reason);
-    sc_expect(reason == ErrNone, $sformatf("RUN_INIT refused, reason %0d", reason));
+    ecc_expect(reason == ErrNone, $sformatf("RUN_INIT refused, reason %0d", reason));
     sc_wait_read(ScBase, init_start, 5000, read_clock);
     sc_reg(RegEccCtrl, control);
-    sc_expect(control == 32'h3, $sformatf("ECC_CTRL %08h after init", control));
+    ecc_expect(control == 32'h3, $sformatf("ECC_CTRL %08h after init", control));
     sc_wait_passes(1, 20_000);
     sc_stop();
     void'(sc_check_walk(init_start, ScBase, "first pass after init"));
@@ -703,7 +644,7 @@
     set_watchdog(300_000);
     sc_bring_up(ScBase, 64, 16, 32, 1500);
     sc_prefill(ScBase, 64);
-    for (int i = 0; i < 64; i += 9) sc_flip(ScBase + i, i % 16, (5 * i) % 40);
+    for (int i = 0; i < 64; i += 9) ecc_flip(ScBase + i, i % 16, (5 * i) % 40);
     sc_prefill(ScOtherBase, 1);
 
     start = 4 * cycle;
@@ -713,8 +654,8 @@
     foreach (clocks[i]) if (clocks[i] < pde) before_entry++;
     $display("%s: PDE at clock %0d, %0d cycles after the enable, %0d lines read before it", test_name, pde,
              pde / 4 - start / 4, before_entry);
-    sc_expect(before_entry > 0, "no scrub line ran before power-down entry");
-    sc_expect(pde / 4 - start / 4 <= 1500 + 3 * sc_wait + 400,
+    ecc_expect(before_entry > 0, "no scrub line ran before power-down entry");
+    ecc_expect(pde / 4 - start / 4 <= 1500 + 3 * sc_wait + 400,
               $sformatf("PDE %0d cycles after the enable with idle_pd 1500, the scrub kept the block awake",
                         pde / 4 - start / 4));
 
@@ -724,8 +665,8 @@
     wait_cycles(800);
     sc_reg(RegScrubPos, position[1]);
     if (u_phy.u_device.count_pdx == exits) begin
-      sc_expect(u_phy.u_device.power_down, "left power-down with only the scrub enabled");
-      sc_expect(position[0] == position[1], $sformatf("SCRUB_POS moved in power-down, %07h to %07h", position[0],
+      ecc_expect(u_phy.u_device.power_down, "left power-down with only the scrub enabled");
+      ecc_expect(position[0] == position[1], $sformatf("SCRUB_POS moved in power-down, %07h to %07h", position[0],
                                                       position[1]));
     end else $display("%s: a refresh wake came between the SCRUB_POS samples", test_name);
 
@@ -735,13 +676,13 @@
     pdx = pw_last(CmdPdx);
     $display("%s: wake read latency %0d cycles", test_name, pw_latency(t));
     if (asleep)
-      sc_expect(pw_latency(t) <= pw_pd_bound() + 1,
+      ecc_expect(pw_latency(t) <= pw_pd_bound() + 1,
                 $sformatf("read accepted in power-down took %0d cycles, bound %0d on the ECC build", pw_latency(t),
                           pw_pd_bound() + 1));
     pw_wait_entry(0, 20_000, second_pde);
     sc_range_reads(start, ScBase, 64, lines, clocks);
     foreach (clocks[i]) if (clocks[i] > pdx && clocks[i] < second_pde) after_wake++;
-    sc_expect(after_wake > 0, "no scrub line after the wake");
+    ecc_expect(after_wake > 0, "no scrub line after the wake");
     void'(sc_check_walk(start, ScBase, "walk across power-down"));
     sc_stop();
     pw_check_counters("after the scrub");
@@ -758,7 +699,7 @@
       u_apb.read_ok(RegState, state);
       polls++;
     end while ((state & StateWritesBusy) == 0 && polls < 100);
-    sc_expect((state & StateWritesBusy) != 0, $sformatf("no write-back queued for line %07h after its scrub read", b));
+    ecc_expect((state & StateWritesBusy) != 0, $sformatf("no write-back queued for line %07h after its scrub read", b));
   endtask
 
   // a host read looked up behind the queued write-back, checked against the codewords found
@@ -772,17 +713,17 @@
     u_axi.start_read(t);
     wait_accepted(t);
     wait_cycles(40);
-    sc_expect(sc_count(read_clock, CmdWr, b) == 0, $sformatf("line %07h written before the host read was looked up", b));
+    ecc_expect(sc_count(read_clock, CmdWr, b) == 0, $sformatf("line %07h written before the host read was looked up", b));
     release_scheduler();
     wait_done(t, 5000);
     wait_cycles(200);
 
-    sc_expect(sc_count(read_clock, CmdWr, b) == 1, $sformatf("%0d write-backs of line %07h", sc_count(read_clock, CmdWr, b),
+    ecc_expect(sc_count(read_clock, CmdWr, b) == 1, $sformatf("%0d write-backs of line %07h", sc_count(read_clock, CmdWr, b),
                                                              b));
-    sc_expect(t.resp.size() == 2 && t.resp[0] == expected_resp[0] && t.resp[1] == expected_resp[1],
+    ecc_expect(t.resp.size() == 2 && t.resp[0] == expected_resp[0] && t.resp[1] == expected_resp[1],
               $sformatf("host read of line %07h behind the write-back answered %p, expected %p", b, t.resp,
                         expected_resp));
-    sc_expect(read_line_of(t) === expected_data,
+    ecc_expect(read_line_of(t) === expected_data,
               $sformatf("host read of line %07h behind the write-back returned\n  %0128x\n  expected\n  %0128x", b,
                         read_line_of(t), expected_data));
   endtask
@@ -796,7 +737,7 @@
     longint read_clock;
     eph_axi_txn t;
     logic [LineBits-1:0] mixed_data;
-    sc_stored_t mixed_expected;
+    ecc_line_t mixed_expected;
     logic [31:0] host_reads;
 
     set_watchdog(200_000);
@@ -804,38 +745,37 @@
     sc_bring_up(ScBase, 4);
     sc_prefill(ScBase, 4);
 
-    sc_flip(single_line, 3, 7);
+    ecc_flip(single_line, 3, 7);
     sc_control(1);
     sc_read_behind_writeback(single_line, '{RespOkay, RespOkay}, sc_data[single_line]);
     sc_stop();
-    sc_expect_stored(single_line, sc_encoded(sc_data[single_line]), "line with a single error");
+    ecc_expect_stored(single_line, sc_encoded(sc_data[single_line]), "line with a single error");
 
     // beat 3 correctable in the first R beat, beat 12 uncorrectable in the second
-    sc_flip(mixed_line, 3, 7);
-    sc_flip(mixed_line, 12, 2);
-    sc_flip(mixed_line, 12, 9);
+    ecc_flip(mixed_line, 3, 7);
+    ecc_flip(mixed_line, 12, 2, 9);
     mixed_data = sc_data[mixed_line];
     mixed_data[32*12+:32] ^= 32'h204;
     mixed_expected = sc_encoded(sc_data[mixed_line]);
-    mixed_expected[40*12+:40] = sc_stored_t'(eph_ecc_ref_pkg::ecc_ref_poison(mixed_data[32*12+:32]));
+    mixed_expected[40*12+:40] = ecc_line_t'(eph_ecc_ref_pkg::ecc_ref_poison(mixed_data[32*12+:32]));
     sc_control(1);
     sc_read_behind_writeback(mixed_line, '{RespOkay, RespSlverr},
                              {mixed_data[511:256], sc_data[mixed_line][255:0]});
     sc_stop();
-    sc_expect_stored(mixed_line, mixed_expected, "line with a single and a double error");
+    ecc_expect_stored(mixed_line, mixed_expected, "line with a single and a double error");
     u_apb.read_ok(RegHostReads, host_reads);
-    sc_expect(host_reads == 1, $sformatf("HOST_READS %0d, the read with a SLVERR beat is not counted", host_reads));
+    ecc_expect(host_reads == 1, $sformatf("HOST_READS %0d, the read with a SLVERR beat is not counted", host_reads));
 
     // a host write behind the queued write-back issues after it
-    sc_flip(write_line, 9, 33);
+    ecc_flip(write_line, 9, 33);
     sc_control(1);
     sc_hold_after_read(write_line, read_clock);
     start_line_write(6, write_line, host_line, '1, t);
     wait_done(t, 2000);
     release_scheduler();
     sc_stop();
-    sc_expect(sc_count(read_clock, CmdWr, write_line) == 2,
+    ecc_expect(sc_count(read_clock, CmdWr, write_line) == 2,
               $sformatf("%0d WR of the line after its scrub read, the write-back and the host write expected",
                         sc_count(read_clock, CmdWr, write_line)));
-    sc_expect_stored(write_line, sc_encoded(host_line), "line written by the host behind the write-back");
+    ecc_expect_stored(write_line, sc_encoded(host_line), "line written by the host behind the write-back");
   endtask
