@@ -62,6 +62,10 @@ Units
      - ``eph_regs``
      - APB registers, LOAD_TIMING checks, command decode, status, counters,
        interrupt
+   * - scrub and fill (ECC build)
+     - ``eph_scrub``, ``eph_fill``
+     - walk over the scrub range, one line outstanding, skip, write-back and
+       drop, zero fill through capture's insert port
 
 Data flows from the streams through the ingress, the merger and the trace
 buffer manager into the write queue. AXI writes enter the same write queue.
@@ -715,7 +719,8 @@ started by a command to another bank group.
 The scheduler is split into units of under about 600 lines each: the
 candidate and ready stage, the select stages, the issue stage with the bank
 table, and the mode state machine. As built these are ``eph_sched_candidates``
-(with ``eph_sched_ready`` and ``eph_sched_oldest`` per queue),
+(with ``eph_sched_ready`` and ``eph_sched_oldest`` per queue, and
+``eph_sched_batch`` for batch formation and admission summaries),
 ``eph_sched_pick`` (with ``eph_sched_queue_pick`` per queue and
 ``eph_sched_select`` per class), ``eph_sched_issue`` (with ``eph_bank_table``)
 and ``eph_sched_mode`` (with ``eph_sched_admit``, which registers the room
@@ -1406,7 +1411,8 @@ fixed write queue level. Its bits are ignored and read as zero.
 Sideband ECC and scrubbing
 --------------------------
 
-This section is planned and not yet in the block.
+This section describes the ECC build as built. Where the build departs from
+the first plan, the subsection "As built" below says how.
 
 The build option ``CFG.ecc`` adds sideband ECC for 40-bit ECC subchannels.
 With it off, the block, its ports and its registers are exactly the 32-bit
@@ -1995,6 +2001,47 @@ Scrub reset values
        margin, and a partial write waits at insert only when four are
        already waiting for their reads.
 
+As built
+~~~~~~~~
+
+The ECC build is ``EphCfgEcc``. ``EphCfgBuild`` selects it when the macro
+``EPH_ECC_BUILD`` is defined, and the file lists ``rtl/eph_dmc_ecc.f`` and
+``rtl/eph_dmc_asap7_ecc.f`` define it ahead of the normal lists, so lint,
+elaboration, synthesis and the testbench take either build from one source.
+
+The read queue's reserved entries are fixed by index. Entry ``rq_depth + k``
+holds the read of merge slot ``k`` and the last entry holds the scrub read,
+so no entry is allocated and the scheduler knows the scrub read by its
+index. The queue status module leaves them out of the insert pick.
+
+A read-modify-write read is not looked up in the write queue. The write
+queue gives it, at the write's own insert, the same-address match that the
+write itself is held behind (the youngest older unissued write to the line),
+which is the entry that the plan's lookup would find. The read request waits
+in a register of ``eph_rmw_track`` until the read queue takes it, and the
+read queue holds it in an insert stage of its own, so that host reads
+blocked on partial writes can never hold back those writes' own reads. A
+blocker that issues while the request waits unblocks it. ``eph_rmw_track``
+also holds the merge slot state and the holds at insert.
+
+The read data path decodes on the registered DFI phases and keeps the data
+as read beside the decoder for host reads with checking off. The tag FIFO
+carries the entry's kind, slot, burst address and covered codewords, and
+``check_enable`` is sampled per RD at issue. ``eph_read_ecc_event`` forms
+the counts and the first codewords of each decode cycle for the logs. The
+return buffer is 514 bits wide, its two error bits in the spare bits of the
+register file macros.
+
+The merge buffer (``eph_merge_buffer``) has a registered read port, aligned
+with the write data buffer's registered read. The merge, encoder, poison
+and injection follow in the cycle after it, and the first phase-selection
+register closes it, as planned.
+
+The scheduler's batch formation, eligibility, cut reads and admission
+summaries moved from ``eph_sched_candidates`` into ``eph_sched_batch``,
+which also applies the scrub read's rules. The registers of the ECC build
+are in ``eph_ecc_regs``.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -2005,7 +2052,7 @@ without one further flip is flagged uncorrectable and never corrected, and
 that all-zero and all-one beats are flagged uncorrectable. The same
 properties are concurrent assertions, and a unit testbench checks the
 encoder and decoder against an independent model of the code written from
-this section. These exist now, ahead of the rest of the feature.
+this section.
 
 The device model and the PHY model already take 40-bit beats, bit flips
 and stuck bits, and the reference model has its own implementation of the
