@@ -32,7 +32,12 @@ VFLAGS := -Wall -Wno-fatal --timing --assert -O2 --x-assign unique --x-initial u
 
 all: check
 
-check: lint test elab coverage formal mutants
+check: lint sim-build-both test elab coverage formal mutants
+
+# both top-level builds side by side, half the jobs each, so that their single-threaded front ends overlap
+.PHONY: sim-build-both
+sim-build-both:
+	$(MAKE) -j2 JOBS=$$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )) $(BUILD)/sim/Veph_tb $(BUILD)/sim_ecc/Veph_tb
 
 # lint: every shipped build and the ECC codec, both linters
 lint:
