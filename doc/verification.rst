@@ -529,6 +529,48 @@ then compare DRAM codeword by codeword.
        and a 1% chance per RD of one upset: no loss, exact order, the buffer
        image, every read's data with OKAY, every read within 1,024 cycles,
        ECC_CORRECTED equal to the upsets and ECC_UNCORRECTABLE zero
+   * - ecc_final_half_upload
+     - captures over never-written lines that stop on an odd count, before
+       and after a wrap: every codeword of the captured lines valid, the
+       final line's second half zero, no read-modify-write and nothing
+       counted, and every line read back over AXI with OKAY
+   * - ecc_half_write
+     - 32-byte writes over lines with double errors in both halves and over
+       a never-written line: the other half stored poisoned and read with
+       SLVERR, the written half OKAY, errors under the written half neither
+       counted nor logged, so that a scrubbed error later takes the log
+   * - ecc_poison_scrub
+     - a codeword poisoned by a read-modify-write with one more data flip,
+       and a poisoned codeword with a check-bit flip beside a correctable
+       one: the scrub counts and logs both, writes only the second line
+       back, keeps the poison, and host reads give SLVERR
+   * - ecc_inject_sources
+     - the injection on a read-modify-write over poison, a scrub write-back
+       and one fill write, and ``arm`` cleared after each
+   * - ecc_rmw_younger_held
+     - with the scheduler held, a full write to a line whose
+       read-modify-write waits for its read gets no B, nor the write behind
+       it, until after the read-modify-write's WR; a host read of the line
+       reads DRAM after that WR
+   * - scrub_drop_fill, scrub_drop_capture
+     - a FILL, and a capture write completing the line, between the scrub
+       read of a line with a correctable error and its write-back: one WR
+       after the read and the newer data in DRAM
+   * - scrub_host_together
+     - a scrub read and a host read of one line queued together: two RDs,
+       corrected data with OKAY, one write-back, and ECC_CORRECTED equal to
+       the reads ahead of the write-back
+   * - reset_mid_scrub_writeback
+     - reset between a scrub read and its write-back, then the accesses of
+       the first cycle: the line still reads as its data
+   * - ecc_utilization, ecc_hit_conflict
+     - utilization and hit_conflict_latency with scrubbing at its reset
+       interval and upsets in the read data, ECC_CORRECTED equal to the
+       upsets
+
+reset_mid_scrub checks that a scrub line is outstanding when the reset is
+applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that
+the read-modify-write's WR has not issued.
 
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,

@@ -6,6 +6,7 @@
 `include "ecc/scrub_cases.svh"
 `include "ecc/fill_cases.svh"
 `include "ecc/ecc_reset_cases.svh"
+`include "ecc/line_cases.svh"
 
   `EPH_TEST(ecc_registers)
   `EPH_TEST(ecc_host_corrected)
@@ -37,3 +38,14 @@
   `EPH_TEST(reset_mid_scrub)
   `EPH_TEST(reset_mid_fill)
   `EPH_TEST(reset_mid_rmw)
+  `EPH_TEST(ecc_final_half_upload)
+  `EPH_TEST(ecc_half_write)
+  `EPH_TEST(ecc_poison_scrub)
+  `EPH_TEST(ecc_inject_sources)
+  `EPH_TEST(ecc_rmw_younger_held)
+  `EPH_TEST(scrub_drop_fill)
+  `EPH_TEST(scrub_drop_capture)
+  `EPH_TEST(scrub_host_together)
+  `EPH_TEST(reset_mid_scrub_writeback)
+  `EPH_TEST(ecc_utilization)
+  `EPH_TEST(ecc_hit_conflict)

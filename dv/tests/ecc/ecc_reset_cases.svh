@@ -37,6 +37,17 @@
     sc_control(1);
     sc_wait_position(ScBase + 6, 20_000);
     wait_cycles($urandom_range(150));
+
+    // the reset follows a read of scrub_busy at once; a line lasts at least SCRUB_WAIT cycles here
+    begin
+      logic [31:0] status;
+      int polls = 0;
+      do begin
+        sc_reg(RegEccStatus, status);
+        polls++;
+      end while ((status & EccStatusScrubBusy) == 0 && polls < 500);
+      ecc_expect((status & EccStatusScrubBusy) != 0, "no scrub line outstanding before the reset");
+    end
     $display("%s: reset at cycle %0d", test_name, cycle);
     er_reset_and_restart(ScBase, 32);
 
@@ -68,6 +79,7 @@
     ecc_expect(reason == ErrNone, $sformatf("FILL refused, reason %0d", reason));
     while (int'(u_phy.u_device.count_wr - writes_before) < cut && cycle - start / 4 < 20_000) @(posedge clk);
     $display("%s: reset at cycle %0d after %0d fill writes", test_name, cycle, fl_writes(start, FillBase, FillLarge));
+    ecc_expect(fl_writes(start, FillBase, FillLarge) < FillLarge, "the fill had ended before the reset");
     er_reset_and_restart(FillBase, FillLarge);
 
     start = 4 * cycle;
@@ -99,6 +111,7 @@
     wait_cycles($urandom_range(12));
     $display("%s: reset %0d cycles after the read-modify-write's RD, %0d WR of the line before it", test_name,
              cycle - read_clock / 4, sc_count(start, CmdWr, b));
+    ecc_expect(sc_count(start, CmdWr, b) == 0, "the read-modify-write's WR issued before the reset");
     er_reset_and_restart(ScBase, 4);
 
     // a line whose read-modify-write was cut off may hold anything, so it is written again
