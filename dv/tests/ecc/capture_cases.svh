@@ -13,7 +13,7 @@
       longint armed_records;
       logic [31:0] reason;
 
-      buffer.post_count = 28'(40 + $urandom_range(20));
+      buffer.post_count = 28'(20 + $urandom_range(10));
       cap_load(buffer, reason);
       cap_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
       cap_arm_ok();

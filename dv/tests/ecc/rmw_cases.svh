@@ -92,6 +92,7 @@
 
     // uncorrectable where the chunk writes all four bytes: fresh check bits, neither counted nor logged
     ecc_clear_logs();
+    ecc_clear_irq();
     ecc_counts(start);
     strobes = 64'h0000_0000_000f_0000;
     ecc_flip(lines[3], 4, 1, 2);
