@@ -98,6 +98,12 @@ listed in the known issues.
      - partial W1 to line X, read R to X, then W2 to X from another ID: R
        returns W1's bytes over old data or W2's, and nothing hangs
      - read blocked, unblocked on W1's issue
+   * - writes_busy_host
+     - with four host writes held in the queue, STATE.WRITES_BUSY is set
+       and LOAD_TIMING is refused with ``EPH_ERR_LOCKED``. Once the bit
+       clears, every line is in DRAM, LOAD_TIMING is accepted and the lines
+       read back. It runs on both builds
+     - none
    * - refresh_limit_midburst
      - postponement limit reached while read hits flow: refresh issues, no
        same-cycle bank conflict, device model clean
@@ -532,7 +538,7 @@ then compare DRAM codeword by codeword.
 
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
-full_capture, host_upload and random_traffic unchanged. partial_write_order
+writes_busy_host, full_capture, host_upload and random_traffic unchanged. partial_write_order
 is left out, because it waits for the B of a second partial write to a line
 while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of

@@ -935,7 +935,7 @@ module eph_dmc
     assign scrub_inputs_unused = ^{ecc_cfg, scrub_restart, cmd_fill, wb_ready, insert_event_valid,
                                    insert_event_addr, scrub_ready, scrub_lookup_valid, scrub_skip,
                                    scrub_result_valid, scrub_correctable, scrub_uncorrectable,
-                                   fill_ready, writes_busy};
+                                   fill_ready};
     assign scrub_valid = 1'b0;
     assign scrub_addr = '0;
     assign wb_valid = 1'b0;

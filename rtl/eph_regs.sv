@@ -240,8 +240,8 @@ module eph_regs
   assign idle_or_done = (capture_state == CapIdle) || (capture_state == CapDone);
   assign settings_locked = !idle_or_done || init_busy;
 
-  // On the ECC build WRITES_BUSY also covers fill writes, scrub write-backs and host writes.
-  assign writes_state = !arm_ok || (Ecc && writes_busy);
+  // capture and host writes on both builds, and fill writes and scrub write-backs on the ECC build
+  assign writes_state = writes_busy;
   assign fill_running = Ecc && (cmd_fill || fill_busy);
 
   // address decode
@@ -610,7 +610,6 @@ module eph_regs
         scrub_pos,
         fill_busy,
         fill_done,
-        writes_busy,
         fill_accept,
         scrub_base,
         scrub_size,

@@ -14,9 +14,11 @@
 `include "backend/power_cases.svh"
 `include "backend/arbitration_cases.svh"
 `include "backend/counter_cases.svh"
+`include "backend/writes_busy.svh"
 
   `EPH_TEST(model_selftest)
   `EPH_TEST(register_smoke)
+  `EPH_TEST(writes_busy_host)
   `EPH_TEST(worked_example)
   `EPH_TEST(hit_conflict_latency)
   `EPH_TEST(random_traffic)
