@@ -33,6 +33,7 @@ module eph_fill
     eph_burst_addr_t fill_left;
     logic inserting;
     logic draining;
+    logic running;
     logic [$clog2(SettleCycles+1)-1:0] settle_left;
 
     logic take;
@@ -85,16 +86,16 @@ module eph_fill
     // few cycles. The write cannot leave the DFI that soon.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        fill_busy <= 1'b0;
+        running <= 1'b0;
         draining <= 1'b0;
         settle_left <= '0;
         fill_done <= 1'b0;
       end else begin
         fill_done <= 1'b0;
         if (cmd_fill) begin
-          fill_busy <= 1'b1;
-          draining  <= 1'b0;
-        end else if (last_take || (fill_busy && !inserting && !draining)) begin
+          running  <= 1'b1;
+          draining <= 1'b0;
+        end else if (last_take || (running && !inserting && !draining)) begin
           draining <= 1'b1;
           settle_left <= ($bits(settle_left))'(SettleCycles);
         end else if (draining) begin
@@ -102,12 +103,15 @@ module eph_fill
             settle_left <= settle_left - 1'b1;
           end else if (!writes_busy) begin
             draining  <= 1'b0;
-            fill_busy <= 1'b0;
+            running   <= 1'b0;
             fill_done <= 1'b1;
           end
         end
       end
     end
+
+    // a fill runs from the accepted command, which arrives a cycle ahead of the walk
+    assign fill_busy = running || cmd_fill;
 
     always_comb begin
       fill_req = '0;
@@ -134,13 +138,13 @@ module eph_fill
         fill_req
     )));
     eph_fill_only_busy :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_valid |-> fill_busy);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_valid |-> running);
     eph_fill_full_zero_line :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         fill_valid |-> (&fill_req.mask && fill_req.data == '0 && !fill_req.capture &&
                         !fill_req.writeback));
     eph_fill_not_restarted :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cmd_fill |-> !fill_busy);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cmd_fill |-> !running);
     eph_fill_count_width :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         wq_count <= CountWidth'(CFG.wq_depth));

@@ -97,6 +97,7 @@ module tb_eph_fill;
         check(room_before, "fill offered with the read watermark reached while a read waits");
       end
       if (fill_valid) check(fill_busy, "fill offered while not busy");
+      if (cmd_fill) check(fill_busy, "fill_busy low in the cycle of FILL");
       if (fill_valid && fill_ready) begin
         check(inserted < int'(ecc_cfg.scrub_size), "fill write past the range");
         check(fill_req.addr == ecc_cfg.scrub_base + BurstAddrWidth'(inserted), $sformatf(
