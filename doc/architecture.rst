@@ -2042,6 +2042,13 @@ summaries moved from ``eph_sched_candidates`` into ``eph_sched_batch``,
 which also applies the scrub read's rules. The registers of the ECC build
 are in ``eph_ecc_regs``.
 
+The fill's writes carry tag 1, which no write outside capture uses, so
+``eph_fill`` counts its own writes out on ``wr_done`` and host writes
+inserted during a fill do not hold ``fill_done``. Its offer on capture's
+insert port is shown only while no read waits or the queue is under
+``wm_read``, and is withdrawn otherwise. Capture keeps every offer until it
+is taken, and the fill is the only source allowed to withdraw one.
+
 Verification
 ~~~~~~~~~~~~
 

@@ -911,7 +911,8 @@ module eph_dmc
 
     eph_fill #(
         .CFG(CFG),
-        .wq_req_t(wq_req_t)
+        .wq_req_t(wq_req_t),
+        .wr_done_t(wr_done_t)
     ) u_fill (
         .clk(clk),
         .rst_n(rst_n_sync),
@@ -923,7 +924,8 @@ module eph_dmc
         .fill_ready(fill_ready),
         .read_waiting(read_waiting),
         .wq_count(wq_count),
-        .writes_busy(writes_busy),
+        .wr_done_valid(wr_done_valid),
+        .wr_done(wr_done),
         .fill_busy(fill_busy),
         .fill_done(fill_done)
     );
@@ -971,6 +973,10 @@ module eph_dmc
   initial reset_seen = 1'b0;
   always @(posedge clk) if (!rst_n_sync) reset_seen <= 1'b1;
 
+  // the fill finds its own writes at wr_done by their tag
+  eph_dmc_other_writes_untagged :
+  assert property (@(posedge clk) disable iff (!rst_n_sync || !reset_seen)
+      (!axi_wq_valid || axi_wq_req.tag == '0) && (!wb_valid || wb_req.tag == '0));
   eph_dmc_one_command_source :
   assert property (@(posedge clk) disable iff (!rst_n_sync || !reset_seen)
       init_busy |-> (sched_cmd[0].cmd == CmdNop && sched_cmd[1].cmd == CmdNop &&

@@ -533,9 +533,10 @@ module eph_write_queue
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(lookup_match));
   eph_wq_insert_match_unique :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(insert_match));
+  // capture holds its offer until taken; the fill, which borrows the port, may withdraw its own
   eph_wq_cap_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      (cap_valid && !cap_ready) |=> (cap_valid && $stable(cap_req)));
+      (cap_valid && !cap_ready && cap_req.capture) |=> (cap_valid && $stable(cap_req)));
   eph_wq_axi_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (axi_valid && !axi_ready) |=> (axi_valid && $stable(axi_req)));

@@ -264,3 +264,61 @@
       ecc_check_read(t, '0, RespOkay, RespOkay, "read after the fill");
     end
   endtask
+
+  // FILL_DONE comes once the fill's own writes have left the DFI, while host writes inserted during
+  // the fill are still queued behind a slow bank
+  task automatic test_fill_done_host_writes();
+    localparam int Size = 8;
+    localparam int HostWrites = 24;
+    logic [31:0] reason;
+    logic [31:0] status;
+    eph_burst_addr_t host[HostWrites];
+    logic [LineBits-1:0] host_data[HostWrites];
+    eph_axi_txn t[HostWrites];
+    int host_bank = -1;
+    int host_stored;
+    longint start;
+
+    set_watchdog(200_000);
+    sc_bring_up(FillBase, Size);
+    sc_prefill(FillBase, Size);
+    u_apb.write_ok(RegIrqEnable, IrqFillDone);
+
+    // host lines in one bank that no fill line uses, each in a row of its own
+    for (int bank = 0; bank < 4 && host_bank < 0; bank++) begin
+      bit used = 0;
+      for (int i = 0; i < Size; i++) begin
+        eph_dram_addr_t d = map_burst(FillBase + eph_burst_addr_t'(i), cfg_hash);
+        if (d.bg == 3'd5 && d.bank == 2'(bank)) used = 1;
+      end
+      if (!used) host_bank = bank;
+    end
+    for (int i = 0; i < HostWrites; i++) begin
+      host[i] = burst_of(5, host_bank, 900 + i, 3, cfg_hash);
+      host_data[i] = random_line();
+    end
+
+    start = cycle;
+    fl_fill(reason);
+    ecc_expect(reason == ErrNone, $sformatf("FILL refused, reason %0d", reason));
+    for (int i = 0; i < HostWrites; i++) start_line_write(ecc_id(), host[i], host_data[i], '1, t[i]);
+
+    while (!irq && cycle - start < 20_000) @(posedge clk);
+    ecc_expect(irq, "no FILL_DONE interrupt");
+    host_stored = 0;
+    for (int i = 0; i < HostWrites; i++) if (ecc_stored(host[i]) === sc_encoded(host_data[i])) host_stored++;
+    $display("%s: FILL_DONE after %0d cycles, %0d of %0d host lines written by then", test_name, cycle - start,
+             host_stored, HostWrites);
+    ecc_expect(fl_not_zero(FillBase, Size) == 0, "fill lines not yet zero at FILL_DONE");
+    ecc_expect(fl_writes(4 * start, FillBase, Size) == Size, "fill writes missing at FILL_DONE");
+    ecc_expect(host_stored < HostWrites, "every host write had left before FILL_DONE, so the case was not made");
+    fl_status(status);
+    ecc_expect((status & (EccStatusFillBusy | EccStatusFillDone)) == EccStatusFillDone,
+               $sformatf("ECC_STATUS %08h at FILL_DONE", status));
+
+    for (int i = 0; i < HostWrites; i++) wait_done(t[i]);
+    ecc_drain();
+    for (int i = 0; i < HostWrites; i++)
+      ecc_expect_stored(host[i], sc_encoded(host_data[i]), $sformatf("host line %0d", i));
+    ecc_expect_irq(IrqFillDone, IrqFillDone, "end of the fill");
+  endtask
