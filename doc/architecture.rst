@@ -2049,6 +2049,11 @@ insert port is shown only while no read waits or the queue is under
 ``wm_read``, and is withdrawn otherwise. Capture keeps every offer until it
 is taken, and the fill is the only source allowed to withdraw one.
 
+An ECC_INJECT arm is open until a fetch claims it. ``eph_ecc_regs`` counts
+the claimed writes whose data has not been sent and clears the arm's read
+back only at the send of the latest claim, so an arm written while an
+injected write is on its way is kept for the next write.
+
 Verification
 ~~~~~~~~~~~~
 

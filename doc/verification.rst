@@ -500,6 +500,13 @@ then compare DRAM codeword by codeword.
        ECC_STATUS.inject_armed until the write's data is sent, the stored
        codeword inverted as asked, the next write untouched, the read back
        corrected or flagged, counts and first logs
+   * - ecc_inject_rearm
+     - ECC_INJECT written again at 20 delays after the WR of the injected
+       write. Before that write's fetch the new arm replaces the open one,
+       and from the fetch on, also while the first write's data is on its
+       way, it injects the next write. The arm reads 0 once both writes are
+       sent, and the sweep must show both outcomes with six delays after
+       the fetch
    * - ecc_rmw_outcomes
      - partial writes over clean, correctable, uncorrectable, poisoned and
        fully covered codewords: stored codewords against the model, DRAM

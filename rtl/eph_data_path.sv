@@ -31,6 +31,7 @@ module eph_data_path
     // ECC checking, results and injection
     input logic check_enable,
     input eph_ecc_inject_t inject,
+    output logic inject_claim,
     output logic inject_sent,
     output logic scrub_result_valid,
     output logic scrub_correctable,
@@ -110,6 +111,7 @@ module eph_data_path
       .merge_read_data(merge_read_data),
       .merge_read_uncorrectable(merge_read_uncorrectable),
       .inject(inject),
+      .inject_claim(inject_claim),
       .inject_sent(inject_sent),
       .wr_done_valid(wr_done_valid),
       .wr_done(wr_done),

@@ -197,6 +197,7 @@ module eph_dmc
   // ECC build
   eph_ecc_cfg_t ecc_cfg;
   eph_ecc_inject_t inject;
+  logic inject_claim;
   logic inject_sent;
   eph_ecc_event_t ecc_event;
   logic scrub_restart;
@@ -375,6 +376,7 @@ module eph_dmc
       .scrub_restart(scrub_restart),
       .cmd_fill(cmd_fill),
       .inject(inject),
+      .inject_claim(inject_claim),
       .inject_sent(inject_sent),
       .ecc_event(ecc_event),
       .scrub_busy(scrub_busy),
@@ -832,6 +834,7 @@ module eph_dmc
       .merge_filled(merge_filled),
       .merge_release(merge_release),
       .inject(inject),
+      .inject_claim(inject_claim),
       .inject_sent(inject_sent),
       .scrub_result_valid(scrub_result_valid),
       .scrub_correctable(scrub_correctable),

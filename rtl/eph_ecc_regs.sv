@@ -26,6 +26,7 @@ module eph_ecc_regs
 
     output eph_ecc_cfg_t ecc_cfg,
     output eph_ecc_inject_t inject,
+    input logic inject_claim,
     input logic inject_sent,
 
     // errors, scrub and fill
@@ -86,6 +87,9 @@ module eph_ecc_regs
   logic [31:0] inject_data;
   logic [7:0] inject_check;
   logic [3:0] inject_beat;
+  logic inject_open;
+  logic inject_claimed;
+  logic [1:0] inject_unsent;
   logic inject_arm;
 
   logic ctrl_write;
@@ -194,22 +198,35 @@ module eph_ecc_regs
     end
   end
 
-  // A write in the cycle of inject_sent wins, because it arms for the next write.
+  // An arm stays open until a fetch claims it, and reads back until the claiming write has been
+  // sent. A write of ECC_INJECT starts a new arm, also while an earlier injected write is still on
+  // its way, so only the send of the latest claim ends it. Sends come in claim order, and claims
+  // are two cycles apart against a send within five, so at most three are unsent.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject_check <= '0;
-      inject_beat  <= '0;
-      inject_arm   <= 1'b0;
-    end else if (inject_write) begin
-      inject_check <= write_data[7:0];
-      inject_beat  <= write_data[11:8];
-      inject_arm   <= write_data[InjectArm];
-    end else if (inject_sent) begin
-      inject_arm <= 1'b0;
+      inject_check   <= '0;
+      inject_beat    <= '0;
+      inject_open    <= 1'b0;
+      inject_claimed <= 1'b0;
+      inject_unsent  <= '0;
+    end else begin
+      inject_unsent <= inject_unsent + 2'(inject_claim) - 2'(inject_sent);
+      if (inject_write) begin
+        inject_check   <= write_data[7:0];
+        inject_beat    <= write_data[11:8];
+        inject_open    <= write_data[InjectArm];
+        inject_claimed <= 1'b0;
+      end else if (inject_claim) begin
+        inject_open    <= 1'b0;
+        inject_claimed <= 1'b1;
+      end else if (inject_sent && (inject_unsent == 2'd1)) begin
+        inject_claimed <= 1'b0;
+      end
     end
   end
 
-  assign inject  = '{armed: inject_arm, beat: inject_beat, check: inject_check, data: inject_data};
+  assign inject_arm = inject_open || inject_claimed;
+  assign inject = '{armed: inject_open, beat: inject_beat, check: inject_check, data: inject_data};
 
   // first-error logs
   assign ce_take = ecc_event.ce_valid && (!ce_log.valid || ce_clear);
@@ -312,7 +329,12 @@ module eph_ecc_regs
       ecc_event.ue_poisoned |-> ecc_event.ue_valid);
   eph_ecc_regs_arm_clears :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      inject_sent && !inject_write |=> !inject_arm);
+      (inject_sent && (inject_unsent == 2'd1) && !inject_open && !inject_write) |=> !inject_arm);
+  eph_ecc_regs_claim_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) inject_claim |-> inject_open);
+  eph_ecc_regs_unsent_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (!inject_sent || inject_unsent != '0) && (!inject_claim || inject_sent || inject_unsent != 2'd3));
   eph_ecc_regs_one_irq_per_crossing :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       irq_corrected |=> !irq_corrected);

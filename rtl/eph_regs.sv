@@ -70,6 +70,7 @@ module eph_regs
     output logic scrub_restart,
     output logic cmd_fill,
     output eph_ecc_inject_t inject,
+    input logic inject_claim,
     input logic inject_sent,
     input eph_ecc_event_t ecc_event,
     input logic scrub_busy,
@@ -587,6 +588,7 @@ module eph_regs
         .scrub_wait(scrub_wait),
         .ecc_cfg(ecc_cfg),
         .inject(inject),
+        .inject_claim(inject_claim),
         .inject_sent(inject_sent),
         .ecc_event(ecc_event),
         .scrub_busy(scrub_busy),
@@ -604,6 +606,7 @@ module eph_regs
   end else begin : g_no_ecc
     logic unused_ecc;
     assign unused_ecc = ^{
+        inject_claim,
         inject_sent,
         ecc_event,
         scrub_busy,

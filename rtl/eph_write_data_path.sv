@@ -33,6 +33,7 @@ module eph_write_data_path
     input logic [LineBeats-1:0] merge_read_uncorrectable,
 
     input eph_ecc_inject_t inject,
+    output logic inject_claim,
     output logic inject_sent,
 
     output logic wr_done_valid,
@@ -96,7 +97,6 @@ module eph_write_data_path
   stage_t first_stage;
   stage_t second_stage;
   stage_t third_stage;
-  logic inject_claim;
 
   logic [DfiPhases-1:0] phase_en;
   logic [DfiPhases-1:0] phase_line;
@@ -198,8 +198,6 @@ module eph_write_data_path
     logic fetch_merge;
     logic [3:0] inject_beat;
     eph_ecc_word_t inject_flip;
-    logic inject_busy;
-    logic inject_taken;
     logic inject_done;
     logic [LineBits-1:0] merged;
     logic [LineBeats-1:0] poison;
@@ -210,32 +208,22 @@ module eph_write_data_path
     assign merge_read_en = launch && wq_merge[head.entry];
     assign merge_read_slot = wq_merge_slot[head.entry];
 
-    // the first write fetched while armed carries the injection, once until arm clears
-    assign inject_claim = launch && inject.armed && !inject_taken;
+    // The first write fetched while an arm is open takes it, and the registers close the arm at
+    // that edge. The pattern is applied in the next cycle, before a second fetch can claim again.
+    assign inject_claim = launch && inject.armed;
     assign inject_done = done_now && done_stage.inject;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        fetch_merge  <= 1'b0;
-        inject_beat  <= '0;
-        inject_flip  <= '0;
-        inject_busy  <= 1'b0;
-        inject_taken <= 1'b0;
-        inject_sent  <= 1'b0;
+        fetch_merge <= 1'b0;
+        inject_beat <= '0;
+        inject_flip <= '0;
+        inject_sent <= 1'b0;
       end else begin
         fetch_merge <= merge_read_en;
         if (inject_claim) begin
-          inject_beat  <= inject.beat;
-          inject_flip  <= '{check: inject.check, data: inject.data};
-          inject_busy  <= 1'b1;
-          inject_taken <= 1'b1;
-        end else begin
-          if (inject_done) begin
-            inject_busy <= 1'b0;
-          end
-          if (!inject.armed && !inject_busy) begin
-            inject_taken <= 1'b0;
-          end
+          inject_beat <= inject.beat;
+          inject_flip <= '{check: inject.check, data: inject.data};
         end
         inject_sent <= inject_done;
       end
@@ -424,25 +412,22 @@ module eph_write_data_path
     eph_wdp_full_line :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         (fetch_stage.valid && !g_ecc.fetch_merge) |-> (&fetch_mask));
-    eph_wdp_inject_once :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        inject_claim |-> !g_ecc.inject_busy);
     eph_wdp_inject_sent :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         inject_claim |-> ##[4:5] inject_sent);
+    eph_wdp_inject_sent_with_write :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        inject_sent |-> wr_done_valid);
+
+    // every claim is sent once, in claim order
+    int claims_unsent;
+    always @(posedge clk) begin
+      if (!rst_n) claims_unsent <= 0;
+      else claims_unsent <= claims_unsent + int'(inject_claim) - int'(inject_sent);
+    end
     eph_wdp_inject_sent_claimed :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        g_ecc.inject_done |-> g_ecc.inject_busy);
-
-    // at most one send per arming
-    bit sent_while_armed;
-    always @(posedge clk) begin
-      if (!rst_n || !inject.armed) sent_while_armed <= 1'b0;
-      else if (inject_sent) sent_while_armed <= 1'b1;
-    end
-    eph_wdp_inject_sent_once :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        inject_sent |-> !sent_while_armed);
+        inject_sent |-> (claims_unsent > 0));
   end
 `endif
 

@@ -13,6 +13,7 @@
   `EPH_TEST(ecc_double_detect)
   `EPH_TEST(ecc_check_disabled)
   `EPH_TEST(ecc_inject)
+  `EPH_TEST(ecc_inject_rearm)
   `EPH_TEST(ecc_rmw_outcomes)
   `EPH_TEST(ecc_poison_flip)
   `EPH_TEST(ecc_rmw_behind_write)

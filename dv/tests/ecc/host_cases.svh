@@ -308,3 +308,87 @@
                    eph_ecc_ref_pkg::RefEccColumns[8] ^ eph_ecc_ref_pkg::RefEccColumns[9], EccSourceHost, 0,
                    "first double injection");
   endtask
+
+  // ECC_INJECT written again at a swept delay after the WR of the injected write. Written before
+  // that write's fetch it replaces the open arm, and written later it arms the next write, also
+  // while the first write's data is still on its way. The re-arm is a single write of ECC_INJECT,
+  // so both arms share the data bits and differ in beat and check bits.
+  task automatic test_ecc_inject_rearm();
+    localparam int Delays = 20;
+    localparam logic [31:0] DataBits = 32'h0000_0010;
+    int outcome[Delays];
+    int replaced = 0;
+    int next_armed = 0;
+    int first_next = -1;
+    logic [31:0] word;
+
+    set_watchdog(400_000);
+    ecc_bring_up();
+    u_apb.write_ok(RegEccInjectData, DataBits);
+    for (int delay = 0; delay < Delays; delay++) begin
+      eph_burst_addr_t x = ecc_line(2 * delay, 1, 1200);
+      eph_burst_addr_t y = ecc_line(2 * delay + 1, 1, 1200);
+      eph_dram_addr_t dx = map_burst(x, cfg_hash);
+      logic [LineBits-1:0] x_data = random_line();
+      logic [LineBits-1:0] y_data = random_line();
+      int first_beat = delay % 16;
+      int second_beat = (delay + 5) % 16;
+      logic [7:0] first_check = 8'h01;
+      logic [7:0] second_check = 8'h20;
+      ecc_line_t x_first;
+      ecc_line_t x_second;
+      ecc_line_t y_second;
+      ecc_line_t y_clean;
+      ecc_line_t x_seen;
+      ecc_line_t y_seen;
+      eph_axi_txn tx;
+      eph_axi_txn ty;
+      longint from = 4 * cycle;
+
+      u_apb.write_ok(RegEccInject, ecc_inject_word(first_check, first_beat, 1));
+      start_line_write(ecc_id(), x, x_data, '1, tx);
+      while (find_command(from, CmdWr, int'(dx.bg), int'(dx.bank), int'(dx.row), int'(dx.col)) < 0 &&
+             4 * cycle - from < 80_000)
+        @(posedge clk);
+      wait_cycles(delay);
+      u_apb.write_ok(RegEccInject, ecc_inject_word(second_check, second_beat, 1));
+      wait_done(tx);
+      ecc_write(y, y_data, '1, ty);
+      ecc_drain();
+      ecc_reg_expect(RegEccInject, ecc_inject_word(second_check, second_beat, 0),
+                     $sformatf("delay %0d: ECC_INJECT after both writes", delay));
+      u_apb.read_ok(RegEccStatus, word);
+      ecc_expect((word & EccStatusInjectArmed) == 0,
+                 $sformatf("delay %0d: ECC_STATUS.inject_armed after both writes", delay));
+
+      x_first = eph_ecc_ref_pkg::ecc_ref_inject(eph_ecc_ref_pkg::ecc_ref_encode_line(x_data), first_beat, DataBits, first_check);
+      x_second = eph_ecc_ref_pkg::ecc_ref_inject(eph_ecc_ref_pkg::ecc_ref_encode_line(x_data), second_beat, DataBits, second_check);
+      y_second = eph_ecc_ref_pkg::ecc_ref_inject(eph_ecc_ref_pkg::ecc_ref_encode_line(y_data), second_beat, DataBits, second_check);
+      y_clean = eph_ecc_ref_pkg::ecc_ref_encode_line(y_data);
+      x_seen = ecc_stored(x);
+      y_seen = ecc_stored(y);
+      if (x_seen === x_second && y_seen === y_clean) begin
+        outcome[delay] = 1;
+        replaced++;
+      end else if (x_seen === x_first && y_seen === y_second) begin
+        outcome[delay] = 2;
+        next_armed++;
+        if (first_next < 0) first_next = delay;
+      end else begin
+        outcome[delay] = 0;
+        ecc_expect(0, $sformatf("delay %0d: second arm %s, first arm %s", delay,
+                                y_seen === y_second ? "on the next write" : y_seen === y_clean ? "lost" : "garbled",
+                                x_seen === x_first ? "on its write" : x_seen === x_second ? "replaced" : "garbled"));
+      end
+    end
+    $display("%s: outcomes by delay %p", test_name, outcome);
+
+    // Arms written before the fetch must replace the open one and later ones arm the next write,
+    // and at least six delays follow the fetch, which covers the cycles up to the first write's send.
+    ecc_expect(replaced > 0 && first_next > 0 && Delays - first_next >= 6,
+               $sformatf("the sweep did not span the fetch: %0d replaced, first next-write arm at delay %0d",
+                         replaced, first_next));
+    for (int delay = 0; delay < Delays; delay++)
+      ecc_expect(outcome[delay] == (first_next >= 0 && delay >= first_next ? 2 : 1),
+                 $sformatf("delay %0d: outcome %0d out of order", delay, outcome[delay]));
+  endtask

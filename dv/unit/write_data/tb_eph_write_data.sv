@@ -58,6 +58,7 @@ module tb_eph_write_data;
   logic [LineBits-1:0] merge_read_data;
   logic [LineBeats-1:0] merge_read_uncorrectable;
   logic [Slots-1:0] merge_filled;
+  logic inject_claim;
   logic inject_sent;
   logic wr_done_valid;
   eph_wr_done_t wr_done;
@@ -87,6 +88,7 @@ module tb_eph_write_data;
       .merge_read_data(merge_read_data),
       .merge_read_uncorrectable(merge_read_uncorrectable),
       .inject(inject),
+      .inject_claim(inject_claim),
       .inject_sent(inject_sent),
       .wr_done_valid(wr_done_valid),
       .wr_done(wr_done),
@@ -124,6 +126,7 @@ module tb_eph_write_data;
   /* verilator lint_off UNUSEDSIGNAL */
   logic plain_merge_read_en;
   logic [SlotWidth-1:0] plain_merge_read_slot;
+  logic plain_inject_claim;
   logic plain_inject_sent;
   logic plain_idle;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -149,6 +152,7 @@ module tb_eph_write_data;
       .merge_read_data('0),
       .merge_read_uncorrectable('0),
       .inject(inject),
+      .inject_claim(plain_inject_claim),
       .inject_sent(plain_inject_sent),
       .wr_done_valid(plain_wr_done_valid),
       .wr_done(plain_wr_done),
@@ -176,14 +180,15 @@ module tb_eph_write_data;
   write_t plain_fetched[$];
   logic [RefEccStoredBits-1:0] expected_lines[$];
   logic [Slots-1:0] slot_free;
-  logic inject_taken;
-  logic inject_clear;
+  logic inject_claimed;
+  int injected_unsent;
   int unsigned next_entry;
   int lines_checked;
   int plain_checked;
   int merges;
   int poisoned;
   int injections;
+  int rearms_in_flight;
 
   task automatic fail(string what);
     errors++;
@@ -292,7 +297,8 @@ module tb_eph_write_data;
     issued.push_back(write);
   endtask
 
-  // the registers' side of injection: arm at random, clear when the write has been sent
+  // The registers' side of injection: an arm is written at random, also while it is open or while
+  // an injected write is on its way, and a fetch closes it. A write at the edge of the fetch wins.
   initial begin
     inject = '0;
     forever begin
@@ -300,14 +306,16 @@ module tb_eph_write_data;
       #1;
       if (!rst_n) begin
         inject = '0;
-      end else if (inject_clear) begin
-        inject.armed = 1'b0;
-      end else if (!inject.armed && ($urandom_range(199, 0) == 0)) begin
+      end else if ($urandom_range(99, 0) == 0) begin
+        if (injected_unsent != 0) rearms_in_flight++;
         inject.armed = 1'b1;
         inject.beat  = 4'($urandom());
         inject.check = ($urandom_range(1, 0) == 0) ? 8'($urandom()) : 8'h00;
         inject.data  = ($urandom_range(1, 0) == 0) ? 32'(1) << $urandom_range(31, 0) : $urandom();
+      end else if (inject_claimed) begin
+        inject.armed = 1'b0;
       end
+      inject_claimed = 1'b0;
     end
   end
 
@@ -334,18 +342,19 @@ module tb_eph_write_data;
     forever begin
       @(negedge clk);
       if (rst_n) begin
-        inject_clear = 1'b0;
-
-        // a write fetched while armed and not yet taken carries the injection
+        // the first write fetched while an arm is open carries the injection
+        if (inject_claim != (fetch_en && inject.armed)) fail("inject_claim not at the first fetch while armed");
+        if (plain_inject_claim || plain_inject_sent) fail("injection on the 32-bit build");
         if (fetch_en) begin
           write_t write;
           if (issued.size() == 0) fail("fetch without an issued write");
           else begin
             write = issued.pop_front();
             if (int'(fetch_entry) != write.entry) fail("fetch of the wrong entry");
-            if (inject.armed && !inject_taken) begin
+            if (inject.armed) begin
               write.injected = 1'b1;
-              inject_taken   = 1'b1;
+              inject_claimed = 1'b1;
+              injected_unsent++;
               injections++;
             end
             for (int beat = 0; beat < LineBeats; beat++) begin
@@ -410,10 +419,7 @@ module tb_eph_write_data;
           if (write.merge) begin
             merge_release[write.slot] = 1'b1;
           end
-          if (inject_sent) begin
-            inject_clear = 1'b1;
-            inject_taken = 1'b0;
-          end
+          if (inject_sent) injected_unsent--;
         end else if (inject_sent) begin
           fail("inject_sent without wr_done");
         end
@@ -435,8 +441,9 @@ module tb_eph_write_data;
     plain_collected_phases = 0;
     next_entry = 0;
     slot_free = '1;
-    inject_taken = 1'b0;
-    inject_clear = 1'b0;
+    inject_claimed = 1'b0;
+    injected_unsent = 0;
+    rearms_in_flight = 0;
     col_issue_valid = 1'b0;
     col_issue = '0;
     wq_capture = '0;
@@ -472,10 +479,11 @@ module tb_eph_write_data;
       fail($sformatf("%0d and %0d lines of %0d checked", lines_checked, plain_checked, Writes));
     end
     if (expected_lines.size() != 0 || fetched.size() != 0) fail("writes left over");
-    if (merges == 0 || poisoned == 0 || injections == 0) fail("a case was never made");
+    if (merges == 0 || poisoned == 0 || injections == 0 || rearms_in_flight == 0)
+      fail("a case was never made");
     if (!idle) fail("not idle at the end");
-    $display("%0d lines, %0d merges, %0d poisoned codewords, %0d injections", lines_checked,
-             merges, poisoned, injections);
+    $display("%0d lines, %0d merges, %0d poisoned codewords, %0d injections, %0d arms written in flight",
+             lines_checked, merges, poisoned, injections, rearms_in_flight);
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;
