@@ -2042,6 +2042,18 @@ summaries moved from ``eph_sched_candidates`` into ``eph_sched_batch``,
 which also applies the scrub read's rules. The registers of the ECC build
 are in ``eph_ecc_regs``.
 
+The fill's writes carry tag 1, which no write outside capture uses, so
+``eph_fill`` counts its own writes out on ``wr_done`` and host writes
+inserted during a fill do not hold ``fill_done``. Its offer on capture's
+insert port is shown only while no read waits or the queue is under
+``wm_read``, and is withdrawn otherwise. Capture keeps every offer until it
+is taken, and the fill is the only source allowed to withdraw one.
+
+An ECC_INJECT arm is open until a fetch claims it. ``eph_ecc_regs`` counts
+the claimed writes whose data has not been sent and clears the arm's read
+back only at the send of the latest claim, so an arm written while an
+injected write is on its way is kept for the next write.
+
 Verification
 ~~~~~~~~~~~~
 

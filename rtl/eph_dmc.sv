@@ -197,6 +197,7 @@ module eph_dmc
   // ECC build
   eph_ecc_cfg_t ecc_cfg;
   eph_ecc_inject_t inject;
+  logic inject_claim;
   logic inject_sent;
   eph_ecc_event_t ecc_event;
   logic scrub_restart;
@@ -375,6 +376,7 @@ module eph_dmc
       .scrub_restart(scrub_restart),
       .cmd_fill(cmd_fill),
       .inject(inject),
+      .inject_claim(inject_claim),
       .inject_sent(inject_sent),
       .ecc_event(ecc_event),
       .scrub_busy(scrub_busy),
@@ -832,6 +834,7 @@ module eph_dmc
       .merge_filled(merge_filled),
       .merge_release(merge_release),
       .inject(inject),
+      .inject_claim(inject_claim),
       .inject_sent(inject_sent),
       .scrub_result_valid(scrub_result_valid),
       .scrub_correctable(scrub_correctable),
@@ -911,7 +914,8 @@ module eph_dmc
 
     eph_fill #(
         .CFG(CFG),
-        .wq_req_t(wq_req_t)
+        .wq_req_t(wq_req_t),
+        .wr_done_t(wr_done_t)
     ) u_fill (
         .clk(clk),
         .rst_n(rst_n_sync),
@@ -923,7 +927,8 @@ module eph_dmc
         .fill_ready(fill_ready),
         .read_waiting(read_waiting),
         .wq_count(wq_count),
-        .writes_busy(writes_busy),
+        .wr_done_valid(wr_done_valid),
+        .wr_done(wr_done),
         .fill_busy(fill_busy),
         .fill_done(fill_done)
     );
@@ -935,7 +940,7 @@ module eph_dmc
     assign scrub_inputs_unused = ^{ecc_cfg, scrub_restart, cmd_fill, wb_ready, insert_event_valid,
                                    insert_event_addr, scrub_ready, scrub_lookup_valid, scrub_skip,
                                    scrub_result_valid, scrub_correctable, scrub_uncorrectable,
-                                   fill_ready, writes_busy};
+                                   fill_ready};
     assign scrub_valid = 1'b0;
     assign scrub_addr = '0;
     assign wb_valid = 1'b0;
@@ -971,6 +976,10 @@ module eph_dmc
   initial reset_seen = 1'b0;
   always @(posedge clk) if (!rst_n_sync) reset_seen <= 1'b1;
 
+  // the fill finds its own writes at wr_done by their tag
+  eph_dmc_other_writes_untagged :
+  assert property (@(posedge clk) disable iff (!rst_n_sync || !reset_seen)
+      (!axi_wq_valid || axi_wq_req.tag == '0) && (!wb_valid || wb_req.tag == '0));
   eph_dmc_one_command_source :
   assert property (@(posedge clk) disable iff (!rst_n_sync || !reset_seen)
       init_busy |-> (sched_cmd[0].cmd == CmdNop && sched_cmd[1].cmd == CmdNop &&

@@ -70,6 +70,7 @@ module eph_regs
     output logic scrub_restart,
     output logic cmd_fill,
     output eph_ecc_inject_t inject,
+    input logic inject_claim,
     input logic inject_sent,
     input eph_ecc_event_t ecc_event,
     input logic scrub_busy,
@@ -240,8 +241,8 @@ module eph_regs
   assign idle_or_done = (capture_state == CapIdle) || (capture_state == CapDone);
   assign settings_locked = !idle_or_done || init_busy;
 
-  // On the ECC build WRITES_BUSY also covers fill writes, scrub write-backs and host writes.
-  assign writes_state = !arm_ok || (Ecc && writes_busy);
+  // capture and host writes on both builds, and fill writes and scrub write-backs on the ECC build
+  assign writes_state = writes_busy;
   assign fill_running = Ecc && (cmd_fill || fill_busy);
 
   // address decode
@@ -587,6 +588,7 @@ module eph_regs
         .scrub_wait(scrub_wait),
         .ecc_cfg(ecc_cfg),
         .inject(inject),
+        .inject_claim(inject_claim),
         .inject_sent(inject_sent),
         .ecc_event(ecc_event),
         .scrub_busy(scrub_busy),
@@ -604,13 +606,13 @@ module eph_regs
   end else begin : g_no_ecc
     logic unused_ecc;
     assign unused_ecc = ^{
+        inject_claim,
         inject_sent,
         ecc_event,
         scrub_busy,
         scrub_pos,
         fill_busy,
         fill_done,
-        writes_busy,
         fill_accept,
         scrub_base,
         scrub_size,
