@@ -78,11 +78,15 @@ test-ecc: $(BUILD)/sim_ecc/Veph_tb
 	RUN_JOBS=$(SIM_JOBS) dv/run_tests.sh $(BUILD)/sim_ecc/Veph_tb dv/tests/ecc_tests.txt dv/tests/known_failing.txt \
 	  $(BUILD)/sim_ecc '+verilator+coverage+file+$(BUILD)/sim_ecc/%r.dat'
 
-# one top-level test in a build of its own, as the mutant runs use it
+# one top-level test in a build of its own, as the mutant runs use it; ONE_RTL_F and ONE_LIST
+# select the ECC build and its list
+ONE_RTL_F ?= $(RTL_F)
+ONE_LIST ?= dv/tests/ci_tests.txt
+
 sim-one:
 	test -n "$(TEST)"
 	mkdir -p $(BUILD)/one
-	$(VERILATOR) --binary $(VFLAGS) $(VLT_WAIVERS) -f $(RTL_F) -f $(DV_F) --top-module eph_tb \
+	$(VERILATOR) --binary $(VFLAGS) $(VLT_WAIVERS) -f $(ONE_RTL_F) -f $(DV_F) --top-module eph_tb \
 	  -GOnlyTest='"$(TEST)"' -Mdir $(BUILD)/one/obj -o ../Veph_one > $(BUILD)/one/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/one/build.log; exit 1; }
 
@@ -92,7 +96,7 @@ RUN_ARGS ?=
 
 test-one:
 	mkdir -p $(BUILD)/one
-	grep -w "^$(TEST)" dv/tests/ci_tests.txt | head -1 > $(BUILD)/one/list.txt
+	grep -w "^$(TEST)" $(ONE_LIST) | head -1 > $(BUILD)/one/list.txt
 	test -s $(BUILD)/one/list.txt
 	dv/run_tests.sh $(ONE_SIM) $(BUILD)/one/list.txt /dev/null $(BUILD)/one $(RUN_ARGS)
 

@@ -48,7 +48,18 @@ UNITS = {
     "init_seq": (["rtl/eph_init_seq.sv", "rtl/eph_phy_update.sv"], "top:full_capture"),
     "data_path": (["rtl/eph_data_path.sv", "rtl/eph_write_data_path.sv", "rtl/eph_read_data_path.sv"], "top:random_traffic"),
     "regs": (["rtl/eph_regs.sv", "rtl/eph_settings.sv"], "top:apb_errors"),
+    "scrub": (["rtl/eph_scrub.sv"], "unit:scrub"),
+    "fill": (["rtl/eph_fill.sv"], "unit:scrub"),
+    "merge_buffer": (["rtl/eph_merge_buffer.sv"], "unit:write-data"),
+    "rmw_track": (["rtl/eph_rmw_track.sv"], "ecc:ecc_rmw_outcomes"),
+    "read_ecc_event": (["rtl/eph_read_ecc_event.sv"], "ecc:ecc_host_corrected"),
+    "ecc_regs": (["rtl/eph_ecc_regs.sv"], "ecc:ecc_registers"),
+    "ecc_codec": (["rtl/eph_ecc_encode.sv", "rtl/eph_ecc_decode.sv"], "unit:ecc"),
+    "sched_batch": (["rtl/eph_sched_batch.sv"], "unit:scheduler-ecc"),
 }
+
+# the file lists that a row is elaborated with, as make lint takes them
+BUILDS = ["rtl/eph_dmc.f", "rtl/eph_dmc_ecc.f"]
 
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|pending|urgent|hit|full|empty|done|busy)\b")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|logic|typedef|assert|assume|cover|eph_\w+\s*:)")
@@ -233,11 +244,16 @@ def prove_equivalent(copy_root, path, timeout, revision, row_id):
     job = EQUIVALENCE.format(others=" ".join(others), gold=gold, gate=os.path.join(copy_root, path), top=top)
 
     # a row's own sections (dv/mutants/eqy/ID.eqy) are added, its gold and gate lines follow the
-    # template's, and its strategy replaces the template's
+    # template's, its strategy replaces the template's, and its parameters (NAME=VALUE lines) are
+    # given to both reads
     settings = os.path.join(ROOT, "dv", "mutants", "eqy", f"{row_id}.eqy")
     if os.path.exists(settings):
         extra = re.split(r"^(\[[^\]]+\])\s*$", open(settings).read(), flags=re.M)
         sections = dict(zip(extra[1::2], extra[2::2]))
+        overrides = [line.strip() for line in sections.pop("[parameters]", "").split("\n")
+                     if line.strip() and not line.lstrip().startswith("#")]
+        if overrides:
+            job = job.replace(f" --top {top}\n", "".join(f" -G {value}" for value in overrides) + f" --top {top}\n")
         if any(name.startswith("[strategy") for name in sections):
             job = job[:job.index("[strategy")]
         for name in ("[gold]", "[gate]"):
@@ -262,10 +278,9 @@ def build_and_test(copy_root, test, jobs, cache, timeout, revision, row_id=None)
 
     # a row builds only if the design elaborates as make lint takes it, which refuses some constant
     # indices out of range that the simulator lets through
-    elaborated = subprocess.run(["slang", "--quiet", "-f", "rtl/eph_dmc.f", "--top", "eph_dmc"], cwd=copy_root,
-                                capture_output=True, text=True)
-    if elaborated.returncode != 0:
-        open(os.path.join(copy_root, "mutant.log"), "w").write(elaborated.stdout + elaborated.stderr)
+    passed, elaboration = elaborates(copy_root)
+    if not passed:
+        open(os.path.join(copy_root, "mutant.log"), "w").write(elaboration)
         return "build error"
     if kind == "eqy":
         return prove_equivalent(copy_root, name, timeout, revision, row_id)
@@ -279,6 +294,9 @@ def build_and_test(copy_root, test, jobs, cache, timeout, revision, row_id=None)
 
     if kind == "unit":
         build, check = make + [f"unit-{name}"], make + ["-o", f"unit-{name}", f"test-unit-{name}"]
+    elif kind == "ecc":
+        build = make + ["sim-one", f"TEST={name}", "ONE_RTL_F=rtl/eph_dmc_ecc.f"]
+        check = make + ["test-one", f"TEST={name}", "ONE_LIST=dv/tests/ecc_tests.txt"]
     else:
         build, check = make + ["sim-one", f"TEST={name}"], make + ["test-one", f"TEST={name}"]
 
@@ -437,15 +455,37 @@ def carrying_copy(rows, copy_root, located):
         for first, last, replacement in sorted(spans, reverse=True):
             text = text[:first] + replacement + text[last:]
         open(full, "w").write(text)
-    with open(os.path.join(copy_root, "rtl", "eph_pkg.sv"), "a") as handle:
-        handle.write(SELECTION)
+    add_selection(copy_root)
     return carried
 
 
+def add_selection(copy_root):
+    # The selection package goes ahead of the first package of every file list in the copy, because
+    # the ECC codec's testbench reads the ECC package alone and the others read the main one.
+    with open(os.path.join(copy_root, "rtl", "eph_mutant_pkg.sv"), "w") as handle:
+        handle.write(SELECTION.lstrip())
+    packages = ("rtl/eph_pkg.sv", "rtl/eph_ecc_pkg.sv")
+    for folder, _, names in os.walk(copy_root):
+        for name in names:
+            if not name.endswith(".f"):
+                continue
+            path = os.path.join(folder, name)
+            lines = open(path).read().split("\n")
+            first = next((index for index, line in enumerate(lines) if line.strip() in packages), None)
+            if first is not None:
+                lines.insert(first, "rtl/eph_mutant_pkg.sv")
+                open(path, "w").write("\n".join(lines))
+
+
 def elaborates(copy_root):
-    result = subprocess.run(["slang", "--quiet", "-f", "rtl/eph_dmc.f", "--top", "eph_dmc"], cwd=copy_root,
-                            capture_output=True, text=True)
-    return result.returncode == 0, result.stdout + result.stderr
+    log = ""
+    for file_list in BUILDS:
+        result = subprocess.run(["slang", "--quiet", "-f", file_list, "--top", "eph_dmc"], cwd=copy_root,
+                                capture_output=True, text=True)
+        log += result.stdout + result.stderr
+        if result.returncode != 0:
+            return False, log
+    return True, log
 
 
 def row_elaborates(row, base, folder, index):
@@ -470,13 +510,20 @@ def timed(command, log_path, timeout):
 
 
 def testbench(test):
-    # every top-level test runs on one build
-    return test if test.startswith("unit:") else "top"
+    # every top-level test of a build runs on one testbench
+    return test if test.startswith("unit:") else test.split(":")[0]
+
+
+def unit_folder(name):
+    return name.replace("-", "_")
 
 
 def build_carrying(copy_root, bench, jobs, timeout):
     make = ["make", "-s", "-C", copy_root, f"BUILD={copy_root}/build", f"JOBS={jobs}"]
-    target = ["unit-" + bench.split(":")[1]] if bench.startswith("unit:") else ["sim-build", "COVFLAGS="]
+    if bench.startswith("unit:"):
+        target = ["unit-" + bench.split(":")[1]]
+    else:
+        target = ["sim-build-ecc" if bench == "ecc" else "sim-build", "COVFLAGS="]
     built = timed(make + target, os.path.join(copy_root, f"build-{bench.replace(':', '-')}.log"), timeout)
     return {True: "built", False: "build error", None: "build time-out"}[built]
 
@@ -487,13 +534,16 @@ def run_carried(copy_root, test, number, folder, timeout):
     make = ["make", "-s", "-C", copy_root, f"BUILD={folder}", f"RUN_ARGS=+mutant={number}"]
     if kind == "unit":
         # the row's own folder holds links to the carrying build's executables, so its logs are its own
-        built = os.path.join(copy_root, "build", "unit", name)
-        os.makedirs(os.path.join(folder, "unit", name))
+        built = os.path.join(copy_root, "build", "unit", unit_folder(name))
+        os.makedirs(os.path.join(folder, "unit", unit_folder(name)))
         for entry in os.listdir(built):
             source = os.path.join(built, entry)
             if os.path.isfile(source) and os.access(source, os.X_OK):
-                os.symlink(source, os.path.join(folder, "unit", name, entry))
+                os.symlink(source, os.path.join(folder, "unit", unit_folder(name), entry))
         command = make + ["-o", f"unit-{name}", f"test-unit-{name}"]
+    elif kind == "ecc":
+        command = make + ["test-one", f"TEST={name}", f"ONE_SIM={copy_root}/build/sim_ecc/Veph_tb",
+                          "ONE_LIST=dv/tests/ecc_tests.txt"]
     else:
         command = make + ["test-one", f"TEST={name}", f"ONE_SIM={copy_root}/build/sim/Veph_tb"]
     start = time.time()

@@ -107,7 +107,7 @@ unit-ecc:
 
 test-unit-ecc: unit-ecc
 	@for seed in $(ECC_SEEDS); do \
-	  $(BUILD)/unit/ecc/tb_eph_ecc +seed=$$seed > $(BUILD)/unit/ecc/seed$$seed.log 2>&1 \
+	  $(BUILD)/unit/ecc/tb_eph_ecc +seed=$$seed $(RUN_ARGS) > $(BUILD)/unit/ecc/seed$$seed.log 2>&1 \
 	    && grep -q "^PASS" $(BUILD)/unit/ecc/seed$$seed.log \
 	    && echo "tb_eph_ecc seed $$seed: pass" \
 	    || { tail -20 $(BUILD)/unit/ecc/seed$$seed.log; echo "tb_eph_ecc seed $$seed: FAIL"; exit 1; }; \
@@ -149,7 +149,7 @@ unit-write-data:
 
 test-unit-write-data: unit-write-data
 	@for seed in $(WRITE_DATA_SEEDS); do \
-	  $(BUILD)/unit/write_data/tb_eph_write_data +seed=$$seed > $(BUILD)/unit/write_data/seed$$seed.log 2>&1 \
+	  $(BUILD)/unit/write_data/tb_eph_write_data +seed=$$seed $(RUN_ARGS) > $(BUILD)/unit/write_data/seed$$seed.log 2>&1 \
 	    && grep -q "^PASS" $(BUILD)/unit/write_data/seed$$seed.log \
 	    && echo "tb_eph_write_data seed $$seed: pass" \
 	    || { tail -20 $(BUILD)/unit/write_data/seed$$seed.log; echo "tb_eph_write_data seed $$seed: FAIL"; exit 1; }; \
