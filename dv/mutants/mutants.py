@@ -2,11 +2,13 @@
 
 import argparse
 import csv
+import hashlib
 import os
 import re
 import shutil
 import subprocess
 import sys
+import tempfile
 import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 
@@ -119,11 +121,14 @@ def draw(count, seed, units, control_count=None):
                 kind = "control" if CONTROL.search(text) else "data"
                 candidates.append("\t".join([unit, path, str(index + 1), kind]))
     listing = "\n".join(candidates) + "\n"
-    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
-    with open("/tmp/eph_mutant_seed", "wb") as handle:
-        handle.write(source)
-    shuffled = subprocess.run(["shuf", "--random-source=/tmp/eph_mutant_seed"], input=listing,
-                              capture_output=True, text=True, check=True).stdout.split("\n")
+    # Rows 61 and below were drawn from the text of the seed repeated, on which shuf took
+    # neighbouring lines together, so the source is now a hash stream of the seed.
+    with tempfile.NamedTemporaryFile() as source:
+        for block in range(2048):
+            source.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
+        source.flush()
+        shuffled = subprocess.run(["shuf", f"--random-source={source.name}"], input=listing,
+                                  capture_output=True, text=True, check=True).stdout.split("\n")
     control = [line for line in shuffled if line.endswith("\tcontrol")]
     data = [line for line in shuffled if line.endswith("\tdata")]
     if control_count is None:
