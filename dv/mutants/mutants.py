@@ -234,6 +234,11 @@ engine smtbmc bitwuzla
 """
 
 
+def proof_settings(row_id):
+    path = os.path.join(ROOT, "dv", "mutants", "eqy", f"{row_id}.eqy")
+    return open(path).read() if os.path.exists(path) else ""
+
+
 def prove_equivalent(copy_root, path, timeout, revision, row_id):
     # the row's file against the committed one; the sat strategy passed a plainly different
     # clear branch on these asynchronous-reset registers, so the partitions go to sby
@@ -251,9 +256,9 @@ def prove_equivalent(copy_root, path, timeout, revision, row_id):
     # a row's own sections (dv/mutants/eqy/ID.eqy) are added, its gold and gate lines follow the
     # template's, its strategy replaces the template's, and its parameters (NAME=VALUE lines) are
     # given to both reads
-    settings = os.path.join(ROOT, "dv", "mutants", "eqy", f"{row_id}.eqy")
-    if os.path.exists(settings):
-        extra = re.split(r"^(\[[^\]]+\])\s*$", open(settings).read(), flags=re.M)
+    settings = proof_settings(row_id)
+    if settings:
+        extra = re.split(r"^(\[[^\]]+\])\s*$", settings, flags=re.M)
         sections = dict(zip(extra[1::2], extra[2::2]))
         overrides = [line.strip() for line in sections.pop("[parameters]", "").split("\n")
                      if line.strip() and not line.lstrip().startswith("#")]
@@ -327,7 +332,7 @@ def prune(copy_root):
                 shutil.rmtree(os.path.join(folder, name), ignore_errors=True)
 
 
-def run_copy(name, row, test, build, jobs, timeout, revision):
+def run_copy(name, row, test, build, jobs, timeout, revision, settings=None):
     copy_root = os.path.join(build, name)
     shutil.rmtree(copy_root, ignore_errors=True)
     os.makedirs(copy_root)
@@ -335,7 +340,7 @@ def run_copy(name, row, test, build, jobs, timeout, revision):
     if not apply(row, copy_root, revision):
         return f"its text is gone from {row['file']}", 0.0
     outcome = build_and_test(copy_root, test, jobs, os.path.join(build, "objcache"), timeout, revision,
-                             row["id"] if row else None)
+                             row["id"] if row else settings)
     prune(copy_root)
     return outcome, time.time() - start
 
@@ -648,9 +653,17 @@ def run(build, only, timeout, jobs, parallel, units, separate):
                    tag=("elaborated", row))
         for bench in sorted({testbench(row["test"]) for row in shared}):
             submit(build_carrying, carry, bench, jobs, 3 * timeout, tag=("built", bench))
-        for test in sorted({row["test"] for row in own}):
-            submit(run_copy, "reference-" + re.sub(r"\W", "-", test), None, test, build, max(1, jobs // parallel),
-                   timeout, revision, tag=("own reference", test))
+        # a proof's reference takes the row's settings, once for each distinct text of them
+        first = {}
+        own_key = {}
+        for row in own:
+            text = proof_settings(row["id"]) if row["test"].startswith("eqy:") else ""
+            number = first.setdefault((row["test"], text), row["id"])
+            own_key[row["id"]] = f"{row['test']}+{number}" if text else row["test"]
+        for (test, text), number in sorted(first.items()):
+            key = f"{test}+{number}" if text else test
+            submit(run_copy, "reference-" + re.sub(r"\W", "-", key), None, test, build, max(1, jobs // parallel),
+                   timeout, revision, number if text else None, tag=("own reference", key))
 
         elaborated = {}
         built = {}
@@ -680,8 +693,10 @@ def run(build, only, timeout, jobs, parallel, units, separate):
                     print(f"reference {subject:<34} {reference[subject][1]:5.0f}s  {reference[subject][0]}",
                           flush=True)
                     if reference[subject][0] == "passed":
-                        group = shared if kind == "reference" else own
-                        waiting += [row for row in group if row["test"] == subject]
+                        if kind == "reference":
+                            waiting += [row for row in shared if row["test"] == subject]
+                        else:
+                            waiting += [row for row in own if own_key[row["id"]] == subject]
                 else:
                     results[subject["id"]] = future.result()
 
