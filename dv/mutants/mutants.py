@@ -470,8 +470,9 @@ def carrying_copy(rows, copy_root, located):
 
 
 def add_selection(copy_root):
-    # The selection package goes ahead of the first package of every file list in the copy, because
-    # the ECC codec's testbench reads the ECC package alone and the others read the main one.
+    # The selection package goes ahead of the RTL of every file list in the copy that names a
+    # package, because the ECC codec's testbench reads the ECC package alone and the others read
+    # the main one.
     with open(os.path.join(copy_root, "rtl", "eph_mutant_pkg.sv"), "w") as handle:
         handle.write(SELECTION.lstrip())
     packages = ("rtl/eph_pkg.sv", "rtl/eph_ecc_pkg.sv")
@@ -481,10 +482,11 @@ def add_selection(copy_root):
                 continue
             path = os.path.join(folder, name)
             lines = open(path).read().split("\n")
-            first = next((index for index, line in enumerate(lines) if line.strip() in packages), None)
-            if first is not None:
-                lines.insert(first, "rtl/eph_mutant_pkg.sv")
-                open(path, "w").write("\n".join(lines))
+            if not any(line.strip() in packages for line in lines):
+                continue
+            first = next(index for index, line in enumerate(lines) if line.strip().startswith("rtl/"))
+            lines.insert(first, "rtl/eph_mutant_pkg.sv")
+            open(path, "w").write("\n".join(lines))
 
 
 def elaborates(copy_root):
