@@ -147,7 +147,10 @@ Weaknesses found
        elaborated alone, but the simulator compiles it only together with
        the other rows. Row 23 is proved equivalent from the update
        machine's reset state only (``dv/mutants/eqy/23.eqy``), and the
-       waiver of row 1 is argued from the RTL, not proved.
+       waiver of row 1 is argued from the RTL, not proved. Rows 58, 59
+       and 61 are proved equivalent for the scrub unit in the ECC
+       configuration only. That the 32-bit build holds no instance of the
+       unit is read from ``eph_dmc``, and no proof checks it.
 
 Features not yet built
 ----------------------
