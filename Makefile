@@ -5,6 +5,9 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 # top-level test runs at once
 SIM_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+# compile jobs of the top-level testbench builds, at most one per 4 GB of memory, since a file of
+# the testbench's C++ takes up to 4 GB to compile
+SIM_BUILD_JOBS ?= $(shell awk -v jobs=$(JOBS) '/^MemTotal/ { n = int($$2 / 4000000); n = n < 1 ? 1 : n; print n < jobs ? n : jobs }' /proc/meminfo)
 VERILATOR ?= verilator
 SLANG ?= slang
 PYTHON ?= python3
@@ -25,7 +28,7 @@ COVFLAGS := --coverage-line --coverage-user
 # the C++ is built without optimisation: the testbench's generated functions take many minutes at -O1
 VFLAGS := -Wall -Wno-fatal --timing --assert -O2 --x-assign unique --x-initial unique --x-initial-edge \
           --timescale 1ps/1ps --output-split 20000 --output-split-cfuncs 20000 \
-          -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --build-jobs $(JOBS)
+          -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --build-jobs $(SIM_BUILD_JOBS)
 
 .PHONY: all check lint test elab model formal synth pnr mutants coverage clean test-unit test-top test-one sim-one sim-build test-long \
   sim-build-ecc test-ecc
@@ -34,10 +37,12 @@ all: check
 
 check: lint sim-build-both test elab coverage formal mutants
 
-# both top-level builds side by side, half the jobs each, so that their single-threaded front ends overlap
+# both top-level builds side by side, sharing the compile jobs, so that their single-threaded front ends
+# overlap
 .PHONY: sim-build-both
 sim-build-both:
-	$(MAKE) -j2 JOBS=$$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )) $(BUILD)/sim/Veph_tb $(BUILD)/sim_ecc/Veph_tb
+	$(MAKE) -j2 SIM_BUILD_JOBS=$$(( $(SIM_BUILD_JOBS) > 1 ? ($(SIM_BUILD_JOBS) + 1) / 2 : 1 )) $(BUILD)/sim/Veph_tb \
+	  $(BUILD)/sim_ecc/Veph_tb
 
 # lint: every shipped build and the ECC codec, both linters
 lint:
