@@ -12,6 +12,23 @@ ASAP7_SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/, \
 ASAP7_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 ASAP7_MACRO_LIBS := $(foreach m,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(m).lib)
 MACRO_BOXES := $(foreach m,$(ASAP7_MACROS),--blackbox $(m))
+
+# ECC=1 runs synthesis, layout, equivalence and the gate check on the ECC build, with results in folders
+# of their own; a unit alone then takes the build's configuration, since most units default to the 32-bit one
+ECC ?= 0
+ifeq ($(ECC),1)
+FLOW_SUFFIX := _ecc
+SYNTH_F := $(RTL_MACRO_ECC_F)
+SYNTH_SOURCES_F := $(RTL_ECC_F)
+UNIT_PARAMETERS := CFG=eph_pkg::EphCfgBuild
+else
+FLOW_SUFFIX :=
+SYNTH_F := $(RTL_MACRO_F)
+SYNTH_SOURCES_F := $(RTL_F)
+UNIT_PARAMETERS :=
+endif
+SYNTH_DIR := $(BUILD)/synth$(FLOW_SUFFIX)
+GATE_DIR := $(BUILD)/gate$(FLOW_SUFFIX)
 FOUR_STATE_TESTS ?= register_smoke worked_example full_capture random_traffic pd_entry_exit init_open_bank \
   eight_way_tie all_ones_ts rearm sr_entry_exit reset_midtraffic reset_in_sr reset_triggered reset_stopping \
   reset_done reset_in_pd
@@ -30,35 +47,38 @@ elab:
 
 # synth: full-size design at the slow corner, then each unit alone
 SYNTH_UNITS := eph_ingress eph_merger eph_trace_buffer eph_axi_port eph_write_queue eph_read_queue \
-  eph_scheduler eph_refresh eph_power eph_init_seq eph_data_path eph_regs
+  eph_scheduler eph_refresh eph_power eph_init_seq eph_data_path eph_regs $(if $(FLOW_SUFFIX),eph_scrub eph_fill)
 ASAP7_LEFS := $(FLOW_HOME)/platforms/asap7/lef/asap7_tech_1x_201209.lef \
   $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(foreach m,$(ASAP7_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
 SYNTH_ENV := SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_LEFS="$(ASAP7_LEFS)" \
   SYNTH_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" SYNTH_BOXES="$(ASAP7_MACROS)"
-SYNTH_RUN = $(SYNTH_ENV) SYNTH_THREADS=$(2) $(GATESYN) tools/synth.tcl $(1) $(3) syn/eph_dmc.sdc \
-  $(RTL_MACRO_F) $(MACRO_MODELS_F) > $(3)/synth.log 2>&1 || { tail -30 $(3)/synth.log; exit 1; }
+SYNTH_RUN = $(SYNTH_ENV) SYNTH_THREADS=$(2) SYNTH_PARAMETERS="$(4)" $(GATESYN) tools/synth.tcl $(1) $(3) \
+  syn/eph_dmc.sdc $(SYNTH_F) $(MACRO_MODELS_F) > $(3)/synth.log 2>&1 || { tail -30 $(3)/synth.log; exit 1; }
+SYNTH_DEPS := $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') $(SYNTH_F) $(SYNTH_SOURCES_F) tools/synth.tcl \
+  syn/eph_dmc.sdc
 
-synth: $(BUILD)/synth/eph_dmc/eph_dmc.v synth-units
+synth: $(SYNTH_DIR)/eph_dmc/eph_dmc.v synth-units
 
-$(BUILD)/synth/eph_dmc/eph_dmc.v: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') tools/synth.tcl syn/eph_dmc.sdc
+$(SYNTH_DIR)/eph_dmc/eph_dmc.v: $(SYNTH_DEPS)
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(@D)
 	@echo "synth: eph_dmc"
 	@$(call SYNTH_RUN,eph_dmc,$(JOBS),$(@D))
 	@grep -hE "FLOW-04[06]" $(@D)/synth.log
 
-synth-units: $(foreach u,$(SYNTH_UNITS),$(BUILD)/synth/$(u)/$(u).v)
-	@for unit in $(SYNTH_UNITS); do printf "%-18s " $$unit; grep -h "\\[FLOW-040\\]" $(BUILD)/synth/$$unit/synth.log | sed 's/.*FLOW-040\] //'; done
+synth-units: $(foreach u,$(SYNTH_UNITS),$(SYNTH_DIR)/$(u)/$(u).v)
+	@for unit in $(SYNTH_UNITS); do printf "%-18s " $$unit; grep -h "\\[FLOW-040\\]" $(SYNTH_DIR)/$$unit/synth.log | sed 's/.*FLOW-040\] //'; done
 
-$(BUILD)/synth/eph_%.v: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') tools/synth.tcl syn/eph_dmc.sdc
+# eph_power has no configuration
+$(SYNTH_DIR)/eph_%.v: $(SYNTH_DEPS)
 	mkdir -p $(@D)
 	@echo "synth: $(notdir $(@D))"
-	@$(call SYNTH_RUN,$(notdir $(@D)),$(JOBS),$(@D))
+	@$(call SYNTH_RUN,$(notdir $(@D)),$(JOBS),$(@D),$(if $(filter eph_power,$(notdir $(@D))),,$(UNIT_PARAMETERS)))
 
 # pnr: each unit from its own netlist through the stock flow, one config and SDC for all
 PNR_UNITS ?= $(SYNTH_UNITS)
-PNR_DIR = $(abspath $(BUILD)/pnr)
+PNR_DIR = $(abspath $(BUILD)/pnr$(FLOW_SUFFIX))
 # the stock flow makes some files as side effects of others, so it runs serially even under make -j
 PNR_FLOW = $(MAKE) -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
   OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(JOBS) POST_FINAL_REPORT_TCL=$(CURDIR)/syn/corner_report.tcl
@@ -69,7 +89,7 @@ pnr: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u).log)
 
 # a unit's result folders are removed first, since the flow would rerun only some of its stages
 .SECONDEXPANSION:
-$(PNR_DIR)/%.log: $$(BUILD)/synth/$$*/$$*.v syn/config.mk syn/eph_dmc.sdc syn/corner_report.tcl
+$(PNR_DIR)/%.log: $$(SYNTH_DIR)/$$*/$$*.v syn/config.mk syn/eph_dmc.sdc syn/corner_report.tcl
 	@mkdir -p $(PNR_DIR)
 	@rm -rf $(foreach d,logs results reports objects,$(PNR_DIR)/$(d)/asap7/$*) $@
 	@echo "pnr: $*"
@@ -98,13 +118,13 @@ pnr-report:
 EQ_UNITS ?= $(SYNTH_UNITS) eph_dmc
 # the top's reset synchronizer drives the clears, and its stages have no partner register in the
 # reference, so the pulse rule is off for the whole design
-EQ_RUN = EQCHECK=$(EQCHECK) EQCHECK_THREADS=$(JOBS) EQCHECK_KEYS="$$([ $(1) = eph_dmc ] && echo 'control_rule: off')" tools/eqcheck_job.sh $(1) $(BUILD)/synth/$(1) $(2) $(BUILD)/eqcheck/$(1)/$(3) $(ASAP7_SLOW_LIBS) \
+EQ_RUN = EQCHECK=$(EQCHECK) EQCHECK_THREADS=$(JOBS) EQCHECK_KEYS="$$([ $(1) = eph_dmc ] && echo 'control_rule: off')" tools/eqcheck_job.sh $(1) $(SYNTH_DIR)/$(1) $(2) $(BUILD)/eqcheck$(FLOW_SUFFIX)/$(1)/$(3) $(ASAP7_SLOW_LIBS) \
   $(ASAP7_MACRO_LIBS)
 
 equiv: synth
 	@set -o pipefail; fail=0; for unit in $(EQ_UNITS); do \
 	  printf "%-18s synthesized: " $$unit; \
-	  $(call EQ_RUN,$$unit,$(BUILD)/synth/$$unit/$$unit.v,synth) | grep -o "Verdict: [A-Z-]*" || fail=1; \
+	  $(call EQ_RUN,$$unit,$(SYNTH_DIR)/$$unit/$$unit.v,synth) | grep -o "Verdict: [A-Z-]*" || fail=1; \
 	done; exit $$fail
 
 equiv-routed:
@@ -112,23 +132,30 @@ equiv-routed:
 	  printf "%-18s routed: " $$unit; \
 	  netlist=$(PNR_DIR)/results/asap7/$$unit/base/6_final.v; \
 	  test -f $$netlist || { echo "no layout"; fail=1; continue; }; \
-	  cmp -s $(PNR_DIR)/results/asap7/$$unit/base/1_2_yosys.v $(BUILD)/synth/$$unit/$$unit.v \
+	  cmp -s $(PNR_DIR)/results/asap7/$$unit/base/1_2_yosys.v $(SYNTH_DIR)/$$unit/$$unit.v \
 	    || { echo "layout older than the synthesized netlist"; fail=1; continue; }; \
 	  $(call EQ_RUN,$$unit,$$netlist,routed) | grep -o "Verdict: [A-Z-]*" || fail=1; \
 	done; exit $$fail
 
 # gate: the synthesized netlist from unknown state through reset and idle, then top-level tests on it
-# behind a shell that takes the top's parameters, all in the four-state simulator
+# behind a shell that takes the top's parameters, all in the four-state simulator; every test runs, and
+# any failure fails the target
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# worked_example is not a test of the ECC build
+ifeq ($(ECC),1)
+GATE_TESTS ?= register_smoke full_capture ecc_host_corrected scrub_correct fill_zero
+else
 GATE_TESTS ?= register_smoke worked_example full_capture
+endif
 GATE_DV_FILES ?= $(if $(wildcard $(DV_F)),-f $(DV_F),dv/tb/eph_regs_pkg.sv dv/tb/eph_tb_pkg.sv \
   dv/model/eph_ref_pkg.sv $(filter-out %_pkg.sv,$(shell cat dv/tb/eph_tb.f)))
 GATE_MODELS = -nospecify $(ASAP7_CELL_MODELS) -f $(MACRO_MODELS_F)
-GATE_SIM = $(POPPY) sim $(GATE_MODELS) +incdir+dv/tests +define+EPH_GATE_NETLIST rtl/eph_pkg.sv rtl/eph_sched_pkg.sv
+GATE_SIM = $(POPPY) sim $(GATE_MODELS) +incdir+dv/tests +define+EPH_GATE_NETLIST $(if $(FLOW_SUFFIX),+define+EPH_ECC_BUILD) \
+  rtl/eph_pkg.sv rtl/eph_sched_pkg.sv
 
 # the reset testbench declares the ports from the netlist's header, one input or output a line
-$(BUILD)/gate/eph_gate_ports.svh: $(BUILD)/synth/eph_dmc/eph_dmc.v
+$(GATE_DIR)/eph_gate_ports.svh: $(SYNTH_DIR)/eph_dmc/eph_dmc.v
 	mkdir -p $(@D)
 	awk '/^ *(input|output)/ { line = $$0; sub(/;.*/, "", line); n = split(line, word, " "); \
 	  if (word[n] == "clk" || word[n] == "rst_n") next; \
@@ -136,18 +163,18 @@ $(BUILD)/gate/eph_gate_ports.svh: $(BUILD)/synth/eph_dmc/eph_dmc.v
 	  if (word[1] == "input") printf "  logic %s%s = '"'"'0;\n", width, word[n]; else printf "  wire %s%s;\n", width, word[n] } \
 	  /^ *wire/ { exit }' $< > $@
 
-gate: $(BUILD)/synth/eph_dmc/eph_dmc.v $(BUILD)/gate/eph_gate_ports.svh
+gate: $(SYNTH_DIR)/eph_dmc/eph_dmc.v $(GATE_DIR)/eph_gate_ports.svh
 	@command -v $(POPPY) > /dev/null || { echo "gate: $(POPPY) not found"; exit 1; }
-	@$(POPPY) sim $(GATE_MODELS) -I$(BUILD)/gate dv/gate/eph_gate_reset_tb.sv $< --top eph_gate_reset_tb \
-	  > $(BUILD)/gate/reset.log 2>&1 && grep -q "^PASS" $(BUILD)/gate/reset.log && echo "gate reset: pass" \
-	  || { echo "gate reset: FAIL"; tail -20 $(BUILD)/gate/reset.log; exit 1; }
-	sed 's/^module eph_dmc(/module eph_dmc_gates(/' $< > $(BUILD)/gate/eph_dmc_gates.v
-	@for test in $(GATE_TESTS); do \
-	  $(GATE_SIM) $(BUILD)/gate/eph_dmc_gates.v dv/gate/eph_dmc_gate_shell.sv $(GATE_DV_FILES) --top eph_tb --seed 1 \
-	    +test=$$test > $(BUILD)/gate/$$test.log 2>&1 \
-	    && grep -q "^PASS" $(BUILD)/gate/$$test.log && echo "gate $$test: pass" \
-	    || { echo "gate $$test: FAIL"; tail -20 $(BUILD)/gate/$$test.log; exit 1; }; \
-	done
+	@$(POPPY) sim $(GATE_MODELS) -I$(GATE_DIR) dv/gate/eph_gate_reset_tb.sv $< --top eph_gate_reset_tb \
+	  > $(GATE_DIR)/reset.log 2>&1 && grep -q "^PASS" $(GATE_DIR)/reset.log && echo "gate reset: pass" \
+	  || { echo "gate reset: FAIL"; tail -20 $(GATE_DIR)/reset.log; exit 1; }
+	sed 's/^module eph_dmc(/module eph_dmc_gates(/' $< > $(GATE_DIR)/eph_dmc_gates.v
+	@failed=0; for test in $(GATE_TESTS); do \
+	  $(GATE_SIM) $(GATE_DIR)/eph_dmc_gates.v dv/gate/eph_dmc_gate_shell.sv $(GATE_DV_FILES) --top eph_tb --seed 1 \
+	    +test=$$test > $(GATE_DIR)/$$test.log 2>&1 \
+	    && grep -q "^PASS" $(GATE_DIR)/$$test.log && echo "gate $$test: pass" \
+	    || { echo "gate $$test: FAIL"; tail -20 $(GATE_DIR)/$$test.log; failed=1; }; \
+	done; exit $$failed
 
 # four-state run of the top-level tests; every test runs, and any failure fails the target
 test-4state:

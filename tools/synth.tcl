@@ -1,5 +1,5 @@
 # gatesyn tools/synth.tcl TOP OUT_DIR SDC FILE_LIST..
-# libraries, LEFs, barred cells and black boxes come from the environment (tools/flow.mk)
+# libraries, LEFs, barred cells, black boxes and the top's parameters come from the environment (tools/flow.mk)
 
 lassign $argv top out sdc
 set lists [lrange $argv 3 end]
@@ -8,13 +8,18 @@ file mkdir $out
 # file lists
 set sources {}
 set defines {}
+set includes {}
 proc read_list {path} {
-  global sources defines
+  global sources defines includes
   set handle [open $path]
   foreach word [regexp -all -inline {\S+} [read $handle]] {
     if {[string match "+define+*" $word]} {
       foreach name [lrange [split $word +] 2 end] {
         if {$name ne ""} { lappend defines $name }
+      }
+    } elseif {[string match "+incdir+*" $word]} {
+      foreach dir [lrange [split $word +] 2 end] {
+        if {$dir ne ""} { lappend includes $dir }
       }
     } elseif {$word eq "-f"} {
       set expect_list 1
@@ -38,7 +43,11 @@ set_thread_count $env(SYNTH_THREADS)
 # design
 set options [list -top $top]
 foreach name $defines { lappend options -define $name }
+foreach dir $includes { lappend options -include $dir }
 foreach box $env(SYNTH_BOXES) { lappend options -blackbox $box }
+if {[info exists env(SYNTH_PARAMETERS)]} {
+  foreach parameter $env(SYNTH_PARAMETERS) { lappend options -parameter $parameter }
+}
 read_rtl {*}$options {*}$sources
 set_design_rules -same_polarity
 set_reset_inputs rst_n
