@@ -1,7 +1,7 @@
 module eph_dmc
   import eph_pkg::*;
 #(
-    parameter eph_cfg_t CFG = EphCfgDefault,
+    parameter eph_cfg_t CFG = EphCfgBuild,
     parameter type record_t = eph_record_t,
     parameter type wq_req_t = eph_wq_req_t,
     parameter type rq_req_t = eph_rq_req_t,
@@ -64,11 +64,11 @@ module eph_dmc
 
     // DFI data
     output logic [DfiPhases-1:0] dfi_wrdata_en,
-    output logic [DfiPhases-1:0][DfiDataWidth-1:0] dfi_wrdata,
+    output logic [DfiPhases-1:0][eph_dfi_data_width(CFG)-1:0] dfi_wrdata,
     output logic [DfiPhases-1:0][DfiMaskWidth-1:0] dfi_wrdata_mask,
     output logic [DfiPhases-1:0] dfi_rddata_en,
     input  logic [DfiPhases-1:0] dfi_rddata_valid,
-    input  logic [DfiPhases-1:0][DfiDataWidth-1:0] dfi_rddata,
+    input  logic [DfiPhases-1:0][eph_dfi_data_width(CFG)-1:0] dfi_rddata,
 
     // DFI update and init
     output logic dfi_ctrlupd_req,
@@ -81,9 +81,9 @@ module eph_dmc
     output logic irq
 );
 
-  // the netlist is built for the default configuration only
-  if (CFG != EphCfgDefault) begin : g_config_check
-    $fatal(1, "eph_dmc gate shell: the netlist takes only EphCfgDefault");
+  // the netlist is built for its build's configuration only
+  if (CFG != EphCfgBuild) begin : g_config_check
+    $fatal(1, "eph_dmc gate shell: the netlist takes only EphCfgBuild");
   end
 
   eph_dmc_gates u_gates (
