@@ -45,3 +45,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 ifeq ($(DESIGN_NAME),eph_scheduler)
 export CORE_UTILIZATION = 35
 endif
+
+# At 50% the 32-bit write queue's die edge has 11,096 pin positions for its 11,153 ports, so its die is
+# larger too. The ECC build's larger write queue fitted at 50% with 11,340.
+ifeq ($(DESIGN_NAME),eph_write_queue)
+export CORE_UTILIZATION = 45
+endif
