@@ -23,6 +23,37 @@ Failing tests and missed targets
        drain gives three markers, not the one the review expected. The test
        uses a 155-record burst for the single-marker case and checks each
        marker of a longer burst.
+   * - ECC build at 600 MHz
+     - ``make synth ECC=1`` misses the clock on the whole ECC build by
+       251 ps by the layout estimate. The latest paths run from the read
+       queue's entry addresses (``u_read_queue.ent_addr``) to the chain
+       positions of the scheduler's batch stage
+       (``u_scheduler.u_candidates.u_batch.chain``). Each position counts
+       the older pending host reads to another row of the entry's bank
+       with a 2-bit counter that stops at the chain limit, taking one entry
+       after another over the 36 host entries of the ECC build (32 on the
+       32-bit build). ``eph_scheduler`` alone meets the clock with 29 ps,
+       with ``rq_addr`` at 10% of the period. While the clock is missed,
+       synthesis aims the whole run at a longer period, and ``apb_paddr``
+       to ``apb_pslverr`` then misses by 66 ps as well, although
+       ``eph_regs`` alone meets the clock with 5 ps.
+   * - ECC write queue hold at the fast corner
+     - The layout of the ECC build's ``eph_write_queue`` (``make pnr
+       ECC=1``) misses hold at the fast corner by 0.4 ps on the extracted
+       parasitics, from the scrub write-back input ``wb_req[230]`` through
+       its input buffer and the write buffer's data select (AO332x1) to
+       ``wdata_in[28]`` of a 64x64 register file of tile 2, whose hold time
+       is 50 ps. Hold was repaired to 10 ps after global routing, as for
+       every unit. The 32-bit layout of the unit meets hold with 9.7 ps.
+   * - scrub_correct and fill_zero in four states
+     - On the ECC build both tests fail in the four-state simulator, on the
+       synthesized netlist (``make gate ECC=1``) and on the RTL alike, at
+       the same cycle and with the same register values. In scrub_correct
+       one of the 40 SCRUB_POS samples lies outside the range (cycle
+       3,012). In fill_zero, ECC_STATUS shows no fill in progress and STATE
+       no WRITES_BUSY at cycle 939, just after FILL, although the fill then
+       writes its 300 lines. Their two-state runs were not part of this
+       check.
 
 Weaknesses found
 ----------------
@@ -141,6 +172,12 @@ Weaknesses found
        would look like one whose FIFO freed its eighth slot a cycle later,
        and would pass. The test does catch a held record that is lost,
        duplicated or stored out of order.
+   * - ECC encoder parity assertion in four states
+     - ``eph_ecc_encode_parity`` has no valid qualifier, so it fires
+       whenever the write data path's merged data is unknown. A four-state
+       run of scrub_correct on the RTL of the ECC build logs 25,552 such
+       failures, the first within two cycles of the release of reset.
+       Two-state simulation never sees unknown data there.
    * - mutant rows carried by one copy
      - ``make mutants`` builds each testbench once from a copy of the RTL
        that carries every row and selects one at run time. Each row is
@@ -189,11 +226,15 @@ Checks not run in CI
      - ``make test-long``, about four minutes a seed.
    * - four-state simulation, gate level, layout, equivalence, synthesis
      - Release targets (``make test-4state``, ``make gate``, ``make pnr``,
-       ``make equiv``, ``make synth``), run by hand. On this revision
-       ``make synth`` ran on the whole design and every unit, ``make pnr``
-       and ``make equiv`` on the eight units whose netlists changed and on
-       ``eph_dmc``, and ``make gate`` and ``make test-4state`` on the whole
-       design; all passed (``tools/README.rst``). The other four units'
-       netlists are byte-identical to those of release 1.0, whose layouts
-       and proofs were not rerun. The gate-level reset check and the tests
-       on the netlist run in the four-state simulator.
+       ``make equiv``, ``make synth``), run by hand, each on one build at a
+       time (``ECC=1`` for the ECC build). On this revision ``make synth``
+       and ``make equiv`` ran on the whole design and every unit of both
+       builds, ``make pnr`` on the eight units whose RTL changed on both
+       builds and on ``eph_scrub`` and ``eph_fill`` of the ECC build, and
+       ``make gate`` on both builds (``tools/README.rst``). The ECC build
+       misses the clock in synthesis, its write queue misses hold at the
+       fast corner, and two of its gate-level tests fail (above). Every
+       other check passed. The layouts of ``eph_ingress``, ``eph_merger``,
+       ``eph_refresh`` and ``eph_init_seq`` were not rerun on either build,
+       and ``make test-4state`` did not run. The gate-level reset check and
+       the tests on the netlist run in the four-state simulator.
