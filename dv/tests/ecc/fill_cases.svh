@@ -190,13 +190,16 @@
     fl_wait_done(40_000, done);
   endtask
 
+  // Kept outside the task, because the simulator cannot write an associative array of a task's scope
+  // from a forked process.
+  longint fl_zero_since[eph_burst_addr_t];
+
   // Host reads during a fill get the old line or zero with OKAY, a line once zero stays zero, and
   // each first R beat comes within the host read bound.
   task automatic test_fill_host_reads();
     localparam int Workers = 4;
     localparam int ReadBound = 1024;
     logic [31:0] reason;
-    longint zero_since[eph_burst_addr_t];
     longint done;
     bit filling = 1;
     int old_reads = 0;
@@ -205,6 +208,7 @@
     int slowest = 0;
 
     set_watchdog(400_000);
+    fl_zero_since.delete();
     sc_bring_up(FillBase, FillLarge);
     sc_prefill(FillBase, FillLarge);
     sc_prefill(ScOtherBase, 64);
@@ -233,12 +237,12 @@
             ecc_expect(seen === sc_data[b], $sformatf("read of line %07h outside the range returned other data", b));
           end else if (seen === '0) begin
             zero_reads++;
-            if (!zero_since.exists(b) || zero_since[b] > t.accept_cycle) zero_since[b] = t.accept_cycle;
+            if (!fl_zero_since.exists(b) || fl_zero_since[b] > t.accept_cycle) fl_zero_since[b] = t.accept_cycle;
           end else begin
             old_reads++;
             ecc_expect(seen === sc_data[b], $sformatf("read of line %07h during the fill returned neither its data nor zero",
                                                      b));
-            ecc_expect(!zero_since.exists(b) || zero_since[b] > t.accept_cycle,
+            ecc_expect(!fl_zero_since.exists(b) || fl_zero_since[b] > t.accept_cycle,
                       $sformatf("read of line %07h accepted at cycle %0d returned old data after a zero read", b,
                                 t.accept_cycle));
           end
