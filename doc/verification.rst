@@ -1030,6 +1030,74 @@ both places. The instances of one bound module count together.
        in which ``update_prepare`` rises. The urgent pair is inferred at the
        ports.
 
+On the ECC build the testbench adds the groups below. Those sampled inside
+the block come from cover modules that ``dv/tb/eph_cover_bind.sv`` binds into
+``eph_read_ecc_event``, ``eph_write_queue``, ``eph_data_path``,
+``eph_ecc_regs`` and ``eph_dmc`` only when ``EPH_ECC_BUILD`` is defined, so
+the 32-bit build neither elaborates nor counts them. The port groups exist on
+both builds and sample only on the ECC build. ``cg_rmw``, ``cg_fill`` and
+``cg_inject`` have points in both places.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 58
+
+   * - Covergroup
+     - Cover points
+     - Sampled on
+   * - ``cg_ecc_decode``
+     - source, outcome, their cross
+     - every codeword that the decoder counts (checked and not covered by a
+       read-modify-write's chunk), once per source and outcome in a cycle.
+       The source is host, read-modify-write or scrub, the outcome clean,
+       corrected, uncorrectable or poisoned (bound into
+       ``eph_read_ecc_event``).
+   * - ``cg_slverr``
+     - SLVERR alone, SLVERR with OKAY
+     - the last R beat of a read burst without an error of the error table
+       that had an R beat with SLVERR, by whether another beat of the burst
+       was OKAY
+   * - ``cg_rmw``
+     - behind an older write, younger write held, cap reached, read outcome,
+       write outcome
+     - a partial chunk inserted while an older write to its line is queued,
+       the first cycle of an AXI chunk held because its line has a
+       read-modify-write waiting for its read, or held as a partial chunk
+       with every read-modify-write slot busy (bound into
+       ``eph_write_queue``). Every line filled into a read-modify-write
+       slot, as clean, corrected or holding an uncorrectable codeword, and
+       every merge fetched for the DFI that poisons a codeword, that finds
+       an uncorrectable codeword under a chunk that writes it whole, or, for
+       the scrub's slot, that poisons one (bound into ``eph_data_path``).
+   * - ``cg_scrub``
+     - line end, dropped by, capture wrap during a line, pass during
+       capture, host read waiting on the line
+     - every write-back inserted, every skipped line, and every correctable
+       line ended without a write-back, with the source (capture, host or
+       fill) of the first insert to the line after its lookup. A capture
+       insert to the buffer base after the buffer's last line while a scrub
+       line is outstanding, a SCRUB_PASSES step in a capture state other
+       than Idle and Done, and a host read entry of the scrub line in the
+       read queue while the line is outstanding (bound into ``eph_dmc``).
+   * - ``cg_fill``
+     - refused, started, done
+     - every FILL answered with PSLVERR, at the register port, and every
+       accepted FILL and ``fill_done`` (bound into ``eph_dmc``)
+   * - ``cg_inject``
+     - armed, fired
+     - every ECC_INJECT write with ``arm`` set that is not refused, at the
+       register port, and every injection sent, by the number of bits it
+       inverts (bound into ``eph_ecc_regs``)
+   * - ``cg_ecc_irq``
+     - interrupt 6, 7 or 8 raised
+     - the set pulse of IRQ_STATUS.ECC_UNCORRECTABLE, ECC_CORRECTED and
+       FILL_DONE (bound into ``eph_ecc_regs``)
+   * - ``cg_ecc_reset``
+     - scrub busy, fill busy, read-modify-write busy
+     - every reset, with ``scrub_busy``, ``fill_busy`` and any
+       read-modify-write whose WR has not issued in the cycle before it
+       (bound into ``eph_dmc``)
+
 Bins that no passing test reaches are listed with their reasons in
 ``dv/coverage_waivers.txt``.
 

@@ -110,6 +110,8 @@ module eph_cover
     int beat;
     bit half[2];
     int serial;
+    int slverr_beats;
+    int okay_beats;
   } burst_t;
 
   localparam int ErrorNone = 0;
@@ -263,6 +265,19 @@ module eph_cover
     update_in_table: coverpoint update_in_table {bins seen = {1};}
   endgroup
 
+  // ECC build, at the ports; the internal points are in eph_cover_bind.sv
+  covergroup cg_slverr with function sample(bit with_okay);
+    burst_with_slverr: coverpoint with_okay {bins slverr_only = {0}; bins with_okay = {1};}
+  endgroup
+
+  covergroup cg_fill with function sample(bit refused);
+    fill_refused: coverpoint refused {bins seen = {1};}
+  endgroup
+
+  covergroup cg_inject with function sample(bit armed);
+    armed: coverpoint armed {bins seen = {1};}
+  endgroup
+
   // urgent read and write on one bank, inferred from the ports
   covergroup cg_mode with function sample(bit urgent_pair);
     urgent_pair_one_bank: coverpoint urgent_pair {bins seen = {1};}
@@ -285,6 +300,9 @@ module eph_cover
   cg_power power_cover = new;
   cg_init init_cover = new;
   cg_mode mode_cover = new;
+  cg_slverr slverr_cover = new;
+  cg_fill fill_cover = new;
+  cg_inject inject_cover = new;
 
   longint cycle = 0;
 
@@ -582,6 +600,9 @@ module eph_cover
 
     if (slverr_case != 0 || refusal != 0 || hi_changed != 0)
       apb_cover.sample(slverr_case, refusal, hi_changed);
+
+    if (Ecc && pwrite && paddr == RegCmd && pwdata == CmdFill && pslverr) fill_cover.sample(1);
+    if (Ecc && pwrite && paddr == RegEccInject && pwdata[16] && !pslverr) inject_cover.sample(1);
   endtask
 
   function automatic void note_work(input work_e kind);
@@ -648,6 +669,8 @@ module eph_cover
       b.burst = arburst;
       b.error = burst_error(araddr, int'(arlen), int'(arsize), arburst);
       b.serial = serial;
+      b.slverr_beats = 0;
+      b.okay_beats = 0;
       serial = serial + 1;
       r_queue.push_back(b);
       note_work(WorkHost);
@@ -681,9 +704,15 @@ module eph_cover
       end
     end
 
+    if (rvalid && rready && r_queue.size() > 0) begin
+      if (rresp == RespOkay) r_queue[0].okay_beats++;
+      else r_queue[0].slverr_beats++;
+    end
+
     if (rvalid && rready && rlast && r_queue.size() > 0) begin
       burst_t b = r_queue.pop_front();
       if (rresp != RespOkay) axi_error_cover.sample(0, b.error);
+      if (Ecc && b.error == ErrorNone && b.slverr_beats > 0) slverr_cover.sample(b.okay_beats > 0);
       for (int i = reads.size() - 1; i >= 0; i--) if (reads[i].serial == b.serial) reads.delete(i);
     end
   endtask
