@@ -538,10 +538,19 @@ while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of
 the ECC build are in their own files of ``dv/tests/ecc``.
 
-No run of the ECC list has finished on this revision, so none of its tests
-is known to pass, the ECC build's figures (zero loss, utilization, hit and
-conflict latency) are not measured, and ``make coverage`` has not merged the
-two builds. No cover point of the ECC build exists yet.
+One run of the ECC list has finished on this revision's RTL and tests, on a
+build without the ECC cover points. Of its 36 tests 27 pass. ecc_final_half
+(ARM refused with ``EPH_ERR_ARM_SIZE``), ecc_rmw_outcomes (IRQ_STATUS reads
+``0x50`` after the covered case), fill_zero and fill_refusals (ECC_STATUS
+shows no fill running right after an accepted FILL), fill_host_reads (cycle
+watchdog), scrub_correct (a SCRUB_POS sample outside the range),
+scrub_load_timing (lines of the old range read after LOAD_TIMING),
+scrub_power (no PDE within 20,000 cycles) and scrub_uncorrectable (the UE
+log empty after the pass of a smaller range) fail and are not yet listed in
+``dv/tests/known_failing.txt``. The ECC build's zero loss, utilization and
+hit and conflict latency figures are not stated here, because their tests
+were run once only, without a figure read from the logs. The cover points of
+the ECC build are listed under Cover points.
 
 Unit testbenches
 ----------------
@@ -1118,9 +1127,56 @@ understood.
 RTL lines are excluded from the count only in ``dv/coverage.vlt``, each with
 its reason. None is excluded on this revision.
 
-On this revision ``make coverage`` measures 98.4% of 3,162 RTL lines and
-98.0% of 1,484 branches over the 75 passing runs of the top-level list, and
-all 245 cover point bins are hit, so none is waived.
+On this revision the merge and summary steps of ``make coverage``, over the
+75 passing runs of the top-level list and the 27 passing runs of the ECC list
+(builds without the ECC cover points), measure 98.5% of 3,889 RTL lines and
+97.8% of 1,858 branches. All 245 cover point bins of the 32-bit groups are
+hit, so none is waived. The bins of the ECC groups have not been counted yet,
+because no coverage build that holds them has finished.
+
+.. list-table:: New RTL of the ECC build, merged over both lists
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``eph_scrub.sv``
+     - 96.9% of 98
+     - 98.0% of 49
+   * - ``eph_fill.sv``
+     - 100% of 46
+     - 100% of 17
+   * - ``eph_merge_buffer.sv``
+     - 100% of 24
+     - 100% of 17
+   * - ``eph_rmw_track.sv``
+     - 100% of 61
+     - 100% of 31
+   * - ``eph_read_ecc_event.sv``
+     - 100% of 45
+     - 92.3% of 26
+   * - ``eph_ecc_regs.sv``
+     - 100% of 102
+     - 100% of 19
+   * - ``eph_ecc_encode.sv``, ``eph_ecc_decode.sv``
+     - 100% of 4
+     - 100% of 6
+   * - ``eph_sched_batch.sv``
+     - 100% of 122
+     - 100% of 64
+   * - lines that only the ECC build instruments, in the other files
+     - 100% of 242
+     - 99.0% of 102
+
+The misses in the new files are the write-back dropped while it waits for its
+insert (``eph_scrub``), the state machine's ``default`` arm, which no state
+value reaches, and the log fields taken from the second line of a cycle for an
+uncorrectable codeword (``eph_read_ecc_event``). ECC lines that both builds
+instrument are missed at FILL refused for a zero SCRUB_SIZE (``eph_regs``),
+reached only by the failing fill_refusals. Verilator counts the ``if`` arm of
+a ``return`` inside a function as unhit even when it is taken, so the
+LOAD_TIMING checks of ``eph_settings`` read as misses on both builds.
 In ``make check`` the top-level tests run once, on the coverage build, and
 ``make coverage`` merges their data, which takes seconds.
 
