@@ -593,10 +593,19 @@ while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of
 the ECC build are in their own files of ``dv/tests/ecc``.
 
-No run of the ECC list has finished on this revision, so none of its tests
-is known to pass, the ECC build's figures (zero loss, utilization, hit and
-conflict latency) are not measured, and ``make coverage`` has not merged the
-two builds. No cover point of the ECC build exists yet.
+One run of the ECC list has finished on this revision's RTL and tests, on a
+build without the ECC cover points. Of its 36 tests 27 pass. ecc_final_half
+(ARM refused with ``EPH_ERR_ARM_SIZE``), ecc_rmw_outcomes (IRQ_STATUS reads
+``0x50`` after the covered case), fill_zero and fill_refusals (ECC_STATUS
+shows no fill running right after an accepted FILL), fill_host_reads (cycle
+watchdog), scrub_correct (a SCRUB_POS sample outside the range),
+scrub_load_timing (lines of the old range read after LOAD_TIMING),
+scrub_power (no PDE within 20,000 cycles) and scrub_uncorrectable (the UE
+log empty after the pass of a smaller range) fail and are not yet listed in
+``dv/tests/known_failing.txt``. The ECC build's zero loss, utilization and
+hit and conflict latency figures are not stated here, because their tests
+were run once only, without a figure read from the logs. The cover points of
+the ECC build are listed under Cover points.
 
 Unit testbenches
 ----------------
@@ -1085,6 +1094,74 @@ both places. The instances of one bound module count together.
        in which ``update_prepare`` rises. The urgent pair is inferred at the
        ports.
 
+On the ECC build the testbench adds the groups below. Those sampled inside
+the block come from cover modules that ``dv/tb/eph_cover_bind.sv`` binds into
+``eph_read_ecc_event``, ``eph_write_queue``, ``eph_data_path``,
+``eph_ecc_regs`` and ``eph_dmc`` only when ``EPH_ECC_BUILD`` is defined, so
+the 32-bit build neither elaborates nor counts them. The port groups exist on
+both builds and sample only on the ECC build. ``cg_rmw``, ``cg_fill`` and
+``cg_inject`` have points in both places.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 58
+
+   * - Covergroup
+     - Cover points
+     - Sampled on
+   * - ``cg_ecc_decode``
+     - source, outcome, their cross
+     - every codeword that the decoder counts (checked and not covered by a
+       read-modify-write's chunk), once per source and outcome in a cycle.
+       The source is host, read-modify-write or scrub, the outcome clean,
+       corrected, uncorrectable or poisoned (bound into
+       ``eph_read_ecc_event``).
+   * - ``cg_slverr``
+     - SLVERR alone, SLVERR with OKAY
+     - the last R beat of a read burst without an error of the error table
+       that had an R beat with SLVERR, by whether another beat of the burst
+       was OKAY
+   * - ``cg_rmw``
+     - behind an older write, younger write held, cap reached, read outcome,
+       write outcome
+     - a partial chunk inserted while an older write to its line is queued,
+       the first cycle of an AXI chunk held because its line has a
+       read-modify-write waiting for its read, or held as a partial chunk
+       with every read-modify-write slot busy (bound into
+       ``eph_write_queue``). Every line filled into a read-modify-write
+       slot, as clean, corrected or holding an uncorrectable codeword, and
+       every merge fetched for the DFI that poisons a codeword, that finds
+       an uncorrectable codeword under a chunk that writes it whole, or, for
+       the scrub's slot, that poisons one (bound into ``eph_data_path``).
+   * - ``cg_scrub``
+     - line end, dropped by, capture wrap during a line, pass during
+       capture, host read waiting on the line
+     - every write-back inserted, every skipped line, and every correctable
+       line ended without a write-back, with the source (capture, host or
+       fill) of the first insert to the line after its lookup. A capture
+       insert to the buffer base after the buffer's last line while a scrub
+       line is outstanding, a SCRUB_PASSES step in a capture state other
+       than Idle and Done, and a host read entry of the scrub line in the
+       read queue while the line is outstanding (bound into ``eph_dmc``).
+   * - ``cg_fill``
+     - refused, started, done
+     - every FILL answered with PSLVERR, at the register port, and every
+       accepted FILL and ``fill_done`` (bound into ``eph_dmc``)
+   * - ``cg_inject``
+     - armed, fired
+     - every ECC_INJECT write with ``arm`` set that is not refused, at the
+       register port, and every injection sent, by the number of bits it
+       inverts (bound into ``eph_ecc_regs``)
+   * - ``cg_ecc_irq``
+     - interrupt 6, 7 or 8 raised
+     - the set pulse of IRQ_STATUS.ECC_UNCORRECTABLE, ECC_CORRECTED and
+       FILL_DONE (bound into ``eph_ecc_regs``)
+   * - ``cg_ecc_reset``
+     - scrub busy, fill busy, read-modify-write busy
+     - every reset, with ``scrub_busy``, ``fill_busy`` and any
+       read-modify-write whose WR has not issued in the cycle before it
+       (bound into ``eph_dmc``)
+
 Bins that no passing test reaches are listed with their reasons in
 ``dv/coverage_waivers.txt``.
 
@@ -1105,9 +1182,56 @@ understood.
 RTL lines are excluded from the count only in ``dv/coverage.vlt``, each with
 its reason. None is excluded on this revision.
 
-On this revision ``make coverage`` measures 98.4% of 3,162 RTL lines and
-98.0% of 1,484 branches over the 75 passing runs of the top-level list, and
-all 245 cover point bins are hit, so none is waived.
+On this revision the merge and summary steps of ``make coverage``, over the
+75 passing runs of the top-level list and the 27 passing runs of the ECC list
+(builds without the ECC cover points), measure 98.5% of 3,889 RTL lines and
+97.8% of 1,858 branches. All 245 cover point bins of the 32-bit groups are
+hit, so none is waived. The bins of the ECC groups have not been counted yet,
+because no coverage build that holds them has finished.
+
+.. list-table:: New RTL of the ECC build, merged over both lists
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``eph_scrub.sv``
+     - 96.9% of 98
+     - 98.0% of 49
+   * - ``eph_fill.sv``
+     - 100% of 46
+     - 100% of 17
+   * - ``eph_merge_buffer.sv``
+     - 100% of 24
+     - 100% of 17
+   * - ``eph_rmw_track.sv``
+     - 100% of 61
+     - 100% of 31
+   * - ``eph_read_ecc_event.sv``
+     - 100% of 45
+     - 92.3% of 26
+   * - ``eph_ecc_regs.sv``
+     - 100% of 102
+     - 100% of 19
+   * - ``eph_ecc_encode.sv``, ``eph_ecc_decode.sv``
+     - 100% of 4
+     - 100% of 6
+   * - ``eph_sched_batch.sv``
+     - 100% of 122
+     - 100% of 64
+   * - lines that only the ECC build instruments, in the other files
+     - 100% of 242
+     - 99.0% of 102
+
+The misses in the new files are the write-back dropped while it waits for its
+insert (``eph_scrub``), the state machine's ``default`` arm, which no state
+value reaches, and the log fields taken from the second line of a cycle for an
+uncorrectable codeword (``eph_read_ecc_event``). ECC lines that both builds
+instrument are missed at FILL refused for a zero SCRUB_SIZE (``eph_regs``),
+reached only by the failing fill_refusals. Verilator counts the ``if`` arm of
+a ``return`` inside a function as unhit even when it is taken, so the
+LOAD_TIMING checks of ``eph_settings`` read as misses on both builds.
 In ``make check`` the top-level tests run once, on the coverage build, and
 ``make coverage`` merges their data, which takes seconds.
 
