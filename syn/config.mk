@@ -50,4 +50,7 @@ endif
 # larger too. The ECC build's larger write queue fitted at 50% with 11,340.
 ifeq ($(DESIGN_NAME),eph_write_queue)
 export CORE_UTILIZATION = 45
+# The ECC build's write queue missed fast-corner hold by 0.4 ps at a register file macro's data pin
+# after a repair to 10 ps, so its repair aims higher.
+export HOLD_SLACK_MARGIN = 20
 endif
