@@ -1676,7 +1676,8 @@ init is not running and STATE.WRITES_BUSY is low, and is refused with
 ARM, LOAD_TIMING, RUN_INIT and FILL are refused with ``EPH_ERR_LOCKED`` while
 a fill runs. ECC_STATUS.fill_busy is high from the accepted command until the
 last fill write's data has been sent, when fill_done and
-IRQ_STATUS.FILL_DONE are set. Host accesses during a fill are served, ordered
+IRQ_STATUS.FILL_DONE are set. The order in which the fill writes the lines
+of the range is free. Host accesses during a fill are served, ordered
 with the fill writes by insert order, and keep the host read bound.
 
 Outcomes on one line

@@ -1,6 +1,7 @@
 # Ephraim-DMC
 
-Ephraim-DMC is a capture-memory controller for one 32-bit DDR5-4800 subchannel. It merges eight
+Ephraim-DMC is a capture-memory controller for one 32-bit DDR5-4800 subchannel, or, as a build
+option, one 40-bit subchannel with sideband ECC. It merges eight
 timestamped probe streams into one time-ordered trace, writes the trace into a circular buffer in
 DRAM, and serves an AXI4 port from which the host uploads the buffer while capture runs. A
 reordering FR-FCFS scheduler drives a DFI-style 1:4 interface. The block runs on one 600 MHz clock,
@@ -46,12 +47,18 @@ a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
 - An init table player whose bank changes reach the scheduler's state, PHY- and
   controller-initiated update handshakes, and APB registers with counters and an interrupt. The C
   register header is `sw/include/eph_dmc_regs.h`.
+- The ECC build (`CFG.ecc`, selected by the macro `EPH_ECC_BUILD`): a Hsiao SEC-DED code over
+  each 32-bit beat with 8 check bits on the DFI, corrected host reads with SLVERR on each R beat
+  that holds an uncorrectable or poisoned codeword, read-modify-write for partial host writes with
+  poisoned write-back of codewords it cannot correct, a scrub unit that walks a programmed range
+  and writes corrected lines back, a FILL command that writes the range with zero, counts,
+  first-error logs, interrupts and error injection.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | the RTL, with `eph_dmc.f` (flop RAMs) and `eph_dmc_asap7.f` (RAMs on the ASAP7 register file macros) |
+| `rtl/` | the RTL, with `eph_dmc.f` (flop RAMs) and `eph_dmc_asap7.f` (RAMs on the ASAP7 register file macros), and `eph_dmc_ecc.f` and `eph_dmc_asap7_ecc.f` for the ECC build |
 | `dv/` | testbench, reference model, unit testbenches, mutant table and scripts |
 | `formal/` | SymbiYosys harnesses |
 | `model/` | Murphi protocol models |
@@ -62,8 +69,10 @@ a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
 
 ## Running
 
-`make check` runs the checks of every landing: `lint`, `test` (unit testbenches, then the
-top-level tests on a build with line, branch and cover point coverage), `elab`, `coverage`,
+`make check` runs the checks of every landing: `lint` and `elab` on both builds, `test` (unit
+testbenches, then the top-level tests on a build of each option with line, branch and cover point
+coverage: `test-top` runs `dv/tests/ci_tests.txt` on the 32-bit build and `test-ecc` runs
+`dv/tests/ecc_tests.txt` on the ECC build), `coverage` (both builds merged),
 `formal` and `mutants` (every row of the mutant table, on one copy of the RTL that carries all rows
 and selects one at run time). CI calls it through `.ci/run`, which took 16 minutes 11 seconds on a clean clone
 with an empty HOME on an 8-core machine, every mutant row included. Other targets are `formal-deep` (the deeper proofs),
