@@ -103,27 +103,67 @@ module eph_sched_batch
   logic [2:0] capture_depth;
   logic [2:0] other_depth;
 
+  logic [Entries-1:0][Entries-1:0] older_read;
+  logic [Entries-1:0][Entries-1:0] row_conflict;
+  logic [Entries-1:0][Entries-1:0] chain_link;
+  logic [Entries-1:0][CountWidth-1:0] rank_next;
+  logic [Entries-1:0][1:0] chain_next;
+
+  // Sums are formed in pairwise trees, because a count stepped through the entries one after
+  // another misses the clock on the ECC build's 37 entries.
+  function automatic logic [CountWidth-1:0] ones(input logic [Entries-1:0] bits);
+    logic [Entries-1:0][CountWidth-1:0] sum;
+    for (int index = 0; index < Entries; index++) sum[index] = CountWidth'(bits[index]);
+    for (int span = 1; span < Entries; span *= 2) begin
+      for (int index = 0; index + span < Entries; index += 2 * span) begin
+        sum[index] = sum[index] + sum[index+span];
+      end
+    end
+    return sum[0];
+  endfunction
+
+  function automatic logic [1:0] ones_limited(input logic [Entries-1:0] bits);
+    logic [Entries-1:0][1:0] sum;
+    logic [2:0] total;
+    for (int index = 0; index < Entries; index++) sum[index] = 2'(bits[index]);
+    for (int span = 1; span < Entries; span *= 2) begin
+      for (int index = 0; index + span < Entries; index += 2 * span) begin
+        total = 3'(sum[index]) + 3'(sum[index+span]);
+        sum[index] = (total > 3'(ChainLimit)) ? 2'(ChainLimit) : total[1:0];
+      end
+    end
+    return sum[0];
+  endfunction
+
+  // pair relations, each bank and row compare made once per pair
+  always_comb begin
+    row_conflict = '0;
+    for (int entry = 1; entry < Entries; entry++) begin
+      for (int other = 0; other < entry; other++) begin
+        row_conflict[entry][other] = rq_bank[other] == rq_bank[entry] &&
+            rq_addr[other].row != rq_addr[entry].row;
+        row_conflict[other][entry] = row_conflict[entry][other];
+      end
+    end
+
+    for (int entry = 0; entry < Entries; entry++) begin
+      older_read[entry] = rq_older[entry] & rq_pending & Host;
+      chain_link[entry] = older_read[entry] & row_conflict[entry];
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_count
+    assign rank_next[entry]  = ones(older_read[entry]);
+    assign chain_next[entry] = ones_limited(chain_link[entry]);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rank  <= '0;
       chain <= '0;
     end else begin
-      for (int entry = 0; entry < Entries; entry++) begin
-        logic [CountWidth-1:0] older;
-        logic [1:0] depth;
-        older = '0;
-        depth = '0;
-        for (int other = 0; other < Entries; other++) begin
-          if (rq_older[entry][other] && rq_pending[other] && Host[other]) begin
-            older += 1'b1;
-            if (rq_bank[other] == rq_bank[entry] && rq_addr[other].row != rq_addr[entry].row &&
-                depth != 2'(ChainLimit))
-              depth += 1'b1;
-          end
-        end
-        rank[entry]  <= older;
-        chain[entry] <= depth;
-      end
+      rank  <= rank_next;
+      chain <= chain_next;
     end
   end
 
