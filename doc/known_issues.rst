@@ -172,12 +172,6 @@ Weaknesses found
        would look like one whose FIFO freed its eighth slot a cycle later,
        and would pass. The test does catch a held record that is lost,
        duplicated or stored out of order.
-   * - ECC encoder parity assertion in four states
-     - ``eph_ecc_encode_parity`` has no valid qualifier, so it fires
-       whenever the write data path's merged data is unknown. A four-state
-       run of scrub_correct on the RTL of the ECC build logs 25,552 such
-       failures, the first within two cycles of the release of reset.
-       Two-state simulation never sees unknown data there.
    * - mutant rows carried by one copy
      - ``make mutants`` builds each testbench once from a copy of the RTL
        that carries every row and selects one at run time. Each row is

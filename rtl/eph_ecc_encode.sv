@@ -9,6 +9,10 @@ module eph_ecc_encode
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
+    // the data's valid, for the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic valid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [Beats-1:0][EccDataBits-1:0] data,
     input logic [Beats-1:0] poison,
     output eph_ecc_word_t [Beats-1:0] word
@@ -43,7 +47,7 @@ module eph_ecc_encode
   for (genvar beat = 0; beat < Beats; beat++) begin : g_check
     eph_ecc_encode_parity :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        (^encoded[beat].check) == (^data[beat] ^ poison[beat]));
+        valid |-> (^encoded[beat].check) == (^data[beat] ^ poison[beat]));
   end
 `endif
 

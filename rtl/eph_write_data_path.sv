@@ -246,6 +246,7 @@ module eph_write_data_path
     ) u_encode (
         .clk(clk),
         .rst_n(rst_n),
+        .valid(fetch_stage.valid),
         .data(merged),
         .poison(poison),
         .word(encoded)

@@ -36,6 +36,7 @@ module ecc_formal
   ) u_encode (
       .clk(clk),
       .rst_n(1'b1),
+      .valid(1'b1),
       .data({data, data}),
       .poison(2'b10),
       .word(encoded)

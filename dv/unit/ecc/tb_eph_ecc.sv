@@ -101,6 +101,7 @@ module tb_eph_ecc;
   ) u_encode_direct (
       .clk(clk),
       .rst_n(rst_n),
+      .valid(1'b1),
       .data(encode_data),
       .poison(encode_poison),
       .word(word_direct)
@@ -112,6 +113,7 @@ module tb_eph_ecc;
   ) u_encode_registered (
       .clk(clk),
       .rst_n(rst_n),
+      .valid(1'b1),
       .data(encode_data),
       .poison(encode_poison),
       .word(word_registered)
