@@ -23,20 +23,6 @@ Failing tests and missed targets
        drain gives three markers, not the one the review expected. The test
        uses a 155-record burst for the single-marker case and checks each
        marker of a longer burst.
-   * - ECC build at 600 MHz
-     - ``make synth ECC=1`` misses the clock on the whole ECC build by
-       251 ps by the layout estimate. The latest paths run from the read
-       queue's entry addresses (``u_read_queue.ent_addr``) to the chain
-       positions of the scheduler's batch stage
-       (``u_scheduler.u_candidates.u_batch.chain``). Each position counts
-       the older pending host reads to another row of the entry's bank
-       with a 2-bit counter that stops at the chain limit, taking one entry
-       after another over the 36 host entries of the ECC build (32 on the
-       32-bit build). ``eph_scheduler`` alone meets the clock with 29 ps,
-       with ``rq_addr`` at 10% of the period. While the clock is missed,
-       synthesis aims the whole run at a longer period, and ``apb_paddr``
-       to ``apb_pslverr`` then misses by 66 ps as well, although
-       ``eph_regs`` alone meets the clock with 5 ps.
    * - ECC write queue hold at the fast corner
      - The layout of the ECC build's ``eph_write_queue`` (``make pnr
        ECC=1``) misses hold at the fast corner by 0.4 ps on the extracted
@@ -228,10 +214,14 @@ Checks not run in CI
        and ``make equiv`` ran on the whole design and every unit of both
        builds, ``make pnr`` on the eight units whose RTL changed on both
        builds and on ``eph_scrub`` and ``eph_fill`` of the ECC build, and
-       ``make gate`` on both builds (``tools/README.rst``). The ECC build
-       misses the clock in synthesis, its write queue misses hold at the
-       fast corner, and two of its gate-level tests fail (above). Every
-       other check passed. The layouts of ``eph_ingress``, ``eph_merger``,
-       ``eph_refresh`` and ``eph_init_seq`` were not rerun on either build,
+       ``make gate`` on both builds (``tools/README.rst``). The ECC
+       build's write queue misses hold at the fast corner, and two of its
+       gate-level tests fail (above). Every other check passed. After the
+       batch stage's counts became sum trees, ``make synth`` ran again on
+       ``eph_dmc`` and ``eph_scheduler`` of both builds only, and both
+       builds meet the clock. ``make equiv``, ``make pnr`` and ``make
+       gate`` were not run on those netlists. The layouts of
+       ``eph_ingress``, ``eph_merger``, ``eph_refresh`` and
+       ``eph_init_seq`` were not rerun on either build,
        and ``make test-4state`` did not run. The gate-level reset check and
        the tests on the netlist run in the four-state simulator.

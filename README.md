@@ -89,7 +89,7 @@ Figures from the last runs of this revision. Targets are the requirements'; a mi
 | Isolated read hit, RD slot to first read enable | 40 DRAM clocks | 40 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Worked example of the reference documents | RD A, RD C, then B with D's ACT first | as required (worked_example, scheduler testbench) | `make test` |
-| Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met, 15 ps to spare by the layout estimate, 288,204 cells | `make synth` |
+| Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met by the layout estimate, 48 ps to spare with 282,971 cells (32-bit build), 33 ps with 329,997 cells (ECC build) | `make synth`, `make synth ECC=1` |
 | Each changed unit laid out alone, slow and fast corners | no negative slack, no router DRC, all nets routed | the eight units whose netlists changed met: worst setup +40.3 ps (`eph_init_seq`, slow corner), worst hold +7.0 ps (`eph_ingress`, fast corner), 0 DRC, 0 unrouted; the other four netlists are those of release 1.0 | `make pnr` |
 | Routed unit netlists against the RTL | equal | all eight equal | `make pnr` (`equiv-routed`) |
 | Synthesized netlists against the RTL | equal | `eph_dmc` and the eight changed units equal | `make equiv` |
