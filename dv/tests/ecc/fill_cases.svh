@@ -194,10 +194,6 @@
     fl_wait_done(40_000, done);
   endtask
 
-  // Kept outside the task, because the simulator cannot write an associative array of a task's scope
-  // from a forked process.
-  longint fl_zero_since[eph_burst_addr_t];
-
   // Host reads during a fill get the old line or zero with OKAY, a line once zero stays zero, and
   // each first R beat comes within the host read bound.
   task automatic test_fill_host_reads();
