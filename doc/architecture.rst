@@ -1710,7 +1710,7 @@ write inserted after the scrub read would have dropped it.
 The scrub's read and write-back do not count as work for the power unit.
 Its idle counter ignores them, and power-down and self-refresh entry wait
 only for an outstanding scrub line to end, because the scrub starts no line
-outside the active state. Lines resume when other work or a refresh wake
+outside the active state, nor once the idle count has reached the entry. Lines resume when other work or a refresh wake
 brings the bus back to the active state. An idle block therefore scrubs
 only until it enters power-down (``idle_pd`` cycles), and firmware that
 wants an idle block scrubbed sets ``idle_pd`` to 0.
@@ -2053,6 +2053,13 @@ An ECC_INJECT arm is open until a fetch claims it. ``eph_ecc_regs`` counts
 the claimed writes whose data has not been sent and clears the arm's read
 back only at the send of the latest claim, so an arm written while an
 injected write is on its way is kept for the next write.
+
+The power unit gives the scrub its own start condition, ``scrub_allowed``,
+which is the active state less the cycles in which the idle count has
+reached ``idle_sr``, or ``idle_pd`` with the refresh account settled. A
+line could otherwise start in the very cycle in which power-down became
+due. The entry was then withdrawn after its PREab, and on an idle block
+this repeated with every line, so the block never entered power-down.
 
 Verification
 ~~~~~~~~~~~~

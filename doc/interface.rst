@@ -1664,7 +1664,9 @@ the one that capture writes next.
 
 Scrub accesses are not activity for power-down and self-refresh. The block
 enters them when it would without the scrub, once an outstanding line has
-ended, and scrubbing resumes after the exit.
+ended, and scrubbing resumes after the exit. No line starts once the idle
+count has reached ``idle_sr``, or ``idle_pd`` with no refresh owed, because
+each new line would put the entry off again.
 
 Fill
 ~~~~

@@ -291,6 +291,7 @@ module eph_dmc
   logic axi_idle;
   logic bus_idle;
   logic power_active;
+  logic scrub_allowed;
   logic init_active;
   logic ctrl_due;
   logic refresh_owed;
@@ -768,6 +769,7 @@ module eph_dmc
       .sched_cmd(sched_cmd),
       .idle(bus_idle),
       .active(power_active),
+      .scrub_allowed(scrub_allowed),
       .power_state(power_state),
       .pd_entry_event(pd_entry_event),
       .sr_entry_event(sr_entry_event)
@@ -890,7 +892,7 @@ module eph_dmc
         .init_done(init_done),
         .init_busy(init_busy),
         .fill_busy(fill_busy),
-        .power_active(power_active),
+        .power_active(scrub_allowed),
         .scrub_valid(scrub_valid),
         .scrub_addr(scrub_addr),
         .scrub_ready(scrub_ready),
@@ -940,7 +942,7 @@ module eph_dmc
     assign scrub_inputs_unused = ^{ecc_cfg, scrub_restart, cmd_fill, wb_ready, insert_event_valid,
                                    insert_event_addr, scrub_ready, scrub_lookup_valid, scrub_skip,
                                    scrub_result_valid, scrub_correctable, scrub_uncorrectable,
-                                   fill_ready};
+                                   fill_ready, scrub_allowed};
     assign scrub_valid = 1'b0;
     assign scrub_addr = '0;
     assign wb_valid = 1'b0;

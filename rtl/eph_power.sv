@@ -39,6 +39,7 @@ module eph_power
 
     output logic idle,
     output logic active,
+    output logic scrub_allowed,
     output logic [1:0] power_state,
     output logic pd_entry_event,
     output logic sr_entry_event
@@ -71,6 +72,8 @@ module eph_power
   logic withdraw;
   logic pd_enabled;
   logic sr_enabled;
+  logic pd_reached;
+  logic sr_reached;
   logic pd_due;
   logic sr_due;
   logic [ExitWidth-1:0] txp_cycles;
@@ -106,8 +109,10 @@ module eph_power
 
   assign pd_enabled = policy.idle_pd != '0;
   assign sr_enabled = policy.idle_sr != '0;
-  assign pd_due = idle && !scrub_active && pd_enabled && (idle_count >= policy.idle_pd);
-  assign sr_due = idle && !scrub_active && sr_enabled && (idle_count >= policy.idle_sr);
+  assign pd_reached = pd_enabled && (idle_count >= policy.idle_pd);
+  assign sr_reached = sr_enabled && (idle_count >= policy.idle_sr);
+  assign pd_due = idle && !scrub_active && pd_reached;
+  assign sr_due = idle && !scrub_active && sr_reached;
 
   // The exit command may take slot 3, and the init player starts at slot 0, so the exit
   // spacing is rounded up by one slot more than the division needs.
@@ -235,6 +240,11 @@ module eph_power
   assign refresh_pay_only = (state == PwrSrEntry) && !sre_requested;
   assign self_refresh = state inside {PwrSelfRefresh, PwrSrExit};
   assign active = (state == PwrActive) && (exit_wait == '0) && (late_cmd == CmdNop);
+
+  // No scrub line starts once the idle count has reached an entry, because each new line would
+  // put the entry off again. The outstanding line ends, and the block enters as it would without
+  // the scrub. While owed refreshes are paid before PDE, lines still start.
+  assign scrub_allowed = active && !(pd_reached && refresh_settled) && !sr_reached;
 
   always_comb begin
     unique case (state)

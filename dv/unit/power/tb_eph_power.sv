@@ -64,6 +64,7 @@ module tb_eph_power;
   logic pwr_done;
   eph_dfi_cmd_t [DfiPhases-1:0] sched_cmd;
   logic active;
+  logic scrub_allowed;
   logic [1:0] power_state;
   logic pd_entry_event;
   logic sr_entry_event;
@@ -131,6 +132,7 @@ module tb_eph_power;
       .sched_cmd(sched_cmd),
       .idle(bus_idle),
       .active(active),
+      .scrub_allowed(scrub_allowed),
       .power_state(power_state),
       .pd_entry_event(pd_entry_event),
       .sr_entry_event(sr_entry_event)
@@ -782,16 +784,19 @@ module tb_eph_power;
   endtask
 
   // A scrub line and its data neither clear the idle count nor let power-down begin. Entry
-  // follows once the line has ended and its data has passed.
+  // follows once the line has ended and its data has passed, and no line starts from the count
+  // that makes entry due.
   task automatic case_scrub_line();
     longint pde;
     longint quiet_at;
     restart(50, 0);
     wait_cycles(10);
+    check(scrub_allowed == active, "scrub lines held below idle_pd");
     scrub_busy = 1'b1;
     data_quiet = 1'b0;
     wait_cycles(100);
     check(count_since(0, CmdPde) == 0, "PDE with a scrub line outstanding");
+    check(!scrub_allowed || !refresh_settled, "scrub lines allowed with the idle count at idle_pd");
     scrub_busy = 1'b0;
     wait_cycles(10);
     check(count_since(0, CmdPde) == 0, "PDE with the scrub line's data in flight");
