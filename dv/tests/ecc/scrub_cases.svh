@@ -168,6 +168,13 @@
                        timeout));
   endtask
 
+  // SCRUB_PASSES counts on across LOAD_TIMING and the enable, so a new walk waits for a pass more
+  task automatic sc_wait_next_pass(input int timeout);
+    logic [31:0] value;
+    sc_reg(RegScrubPasses, value);
+    sc_wait_passes(int'(value) + 1, timeout);
+  endtask
+
   task automatic sc_wait_position(input eph_burst_addr_t b, input int timeout);
     logic [31:0] value;
     longint start = cycle;
@@ -349,7 +356,7 @@
     sc_load(ScBase + 5, 4, 16, 32, reason);
     ecc_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
     sc_control(1);
-    sc_wait_passes(1, 20_000);
+    sc_wait_next_pass(20_000);
     sc_stop();
     sc_read_regs(regs);
     ecc_expect_log(1, double_line, 4, sc_syndrome(3) ^ sc_syndrome(17), EccSourceScrub, 0,
