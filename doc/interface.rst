@@ -1196,7 +1196,7 @@ reset.
      - FILL_BUSY [0], FILL_DONE [1], SCRUB_BUSY [2], INJECT_ARMED [3]
    * - 0x1A4
      - SCRUB_POS (ECC build)
-     - burst address of the current scrub line [26:0]
+     - burst address of the scrub line started last [26:0]
    * - 0x1A8
      - SCRUB_PASSES (ECC build)
      - completed passes over the scrub range
@@ -1646,8 +1646,9 @@ Lines start only while STATE.INIT_DONE is set, init is not running, no fill
 runs and the DRAM is in neither power-down nor self-refresh. An enable set
 earlier takes effect when they hold. A line starts SCRUB_INTERVAL cycles
 after the previous one started, or when the previous one ends, whichever is
-later, and SCRUB_POS shows the current line. ECC_STATUS.scrub_busy is high
-from a line's start to its end, write-back included. LOAD_TIMING, and setting
+later. SCRUB_POS shows the line started last, also after it has ended, and
+reads 0 until the first line after reset starts. ECC_STATUS.scrub_busy is
+high from a line's start to its end, write-back included. LOAD_TIMING, and setting
 ``scrub_enable`` when it was clear, make the next line the base. A line
 already started runs to its end.
 

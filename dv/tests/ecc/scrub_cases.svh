@@ -246,8 +246,12 @@
     ecc_flip(check_line, 15, 34);
     u_apb.write_ok(RegIrqEnable, IrqEccCorrected);
 
+    // no line has started since reset, then the walk's first line is the base
+    sc_reg(RegScrubPos, regs.position);
+    ecc_expect(regs.position == 0, $sformatf("SCRUB_POS %07h before the first line, expected 0", regs.position));
     start = 4 * cycle;
     sc_control(1, 2);
+    sc_wait_position(ScBase, 1000);
     sc_sample_positions(40, 50, outside);
     ecc_expect(outside == 0, $sformatf("%0d SCRUB_POS samples outside the range", outside));
     sc_wait_passes(2, 40_000);
