@@ -585,6 +585,12 @@ reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that
 the read-modify-write's WR has not issued.
 
+On an idle block a scrub line takes a few tens of cycles, far less than the
+APB writes of a LOAD_TIMING. scrub_load_timing therefore holds the scheduler
+with a PHY update while it loads, so that the line found outstanding under
+the hold is still outstanding at the command. For the first load the line's
+correctable codeword is planted only then.
+
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
 writes_busy_host, full_capture, host_upload and random_traffic unchanged. partial_write_order

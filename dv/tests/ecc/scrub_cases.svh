@@ -561,26 +561,47 @@
     void'(sc_check_walk(enabled, ScBase, "walk after the enable was set again"));
   endtask
 
+  // Holds the scheduler in mid-walk and returns the line left outstanding, whose read cannot issue
+  // until release_scheduler. Lines take a few tens of cycles on an idle block, far less than the
+  // APB writes of a LOAD_TIMING, so only a hold keeps one outstanding across the command.
+  task automatic sc_hold_line(output eph_burst_addr_t line);
+    logic [31:0] status;
+    logic [31:0] position;
+    longint held;
+    hold_scheduler();
+    held = 4 * cycle;
+    wait_cycles(60);
+    sc_reg(RegEccStatus, status);
+    sc_reg(RegScrubPos, position);
+    line = eph_burst_addr_t'(position);
+    ecc_expect((status & EccStatusScrubBusy) != 0, "no scrub line outstanding with the scheduler held");
+    ecc_expect(sc_first(held, CmdRd, line) < 0, $sformatf("line %07h read with the scheduler held", line));
+  endtask
+
   // LOAD_TIMING with a line outstanding: the line ends with its write-back, and the next is the new base
   task automatic test_scrub_load_timing();
-    eph_burst_addr_t outstanding = ScBase + 3;
+    eph_burst_addr_t outstanding;
     logic [31:0] reason;
     longint loaded;
     eph_burst_addr_t lines[$];
     longint clocks[$];
 
     set_watchdog(300_000);
+    // a PHY update limit below the preparation stops the scheduler at the request
+    cfg_policy.phyupd_limit = 12'd100;
     sc_bring_up(ScBase, 8, 16, 600);
     sc_prefill(ScBase, 8);
     sc_prefill(ScOtherBase, 8);
-    ecc_flip(outstanding, 12, 31);
 
-    // a new range
+    // a new range, with a correctable codeword in the outstanding line
     sc_control(1);
-    sc_wait_position(outstanding, 20_000);
+    sc_wait_position(ScBase + 3, 20_000);
+    sc_hold_line(outstanding);
+    ecc_flip(outstanding, 12, 31);
     loaded = 4 * cycle;
     sc_load(ScOtherBase, 8, 16, 600, reason);
     ecc_expect(reason == ErrNone, $sformatf("LOAD_TIMING with a scrub line outstanding refused, reason %0d", reason));
+    release_scheduler();
     wait_cycles(3 * sc_wait + 1000);
     ecc_expect(sc_first(loaded, CmdRd, outstanding) >= 0, "outstanding line not read after LOAD_TIMING");
     ecc_expect(sc_count(loaded, CmdWr, outstanding) == 1, "outstanding line's write-back missing after LOAD_TIMING");
@@ -591,15 +612,17 @@
 
     // the same range again restarts at its base
     sc_wait_position(ScOtherBase + 4, 20_000);
+    sc_hold_line(outstanding);
     loaded = 4 * cycle;
     sc_load(ScOtherBase, 8, 16, 600, reason);
     ecc_expect(reason == ErrNone, $sformatf("second LOAD_TIMING refused, reason %0d", reason));
-    sc_wait_passes(1, 40_000);
+    release_scheduler();
+    sc_wait_next_pass(40_000);
     sc_stop();
     sc_range_reads(loaded, ScOtherBase, 8, lines, clocks);
-    ecc_expect(lines.size() >= 2 && lines[0] == ScOtherBase + 4 && lines[1] == ScOtherBase,
-              $sformatf("after LOAD_TIMING of the same range the reads are %p, expected the outstanding line then the base",
-                        lines));
+    ecc_expect(lines.size() >= 2 && lines[0] == outstanding && lines[1] == ScOtherBase,
+              $sformatf("after LOAD_TIMING of the same range the reads are %p, expected %07h then the base",
+                        lines, outstanding));
   endtask
 
   // an enable written before init is kept, and the first line starts once INIT_DONE is set
