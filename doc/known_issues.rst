@@ -23,23 +23,22 @@ Failing tests and missed targets
        drain gives three markers, not the one the review expected. The test
        uses a 155-record burst for the single-marker case and checks each
        marker of a longer burst.
-   * - ECC write queue hold at the fast corner
-     - The layout of the ECC build's ``eph_write_queue`` (``make pnr
-       ECC=1``) misses hold at the fast corner by 0.4 ps on the extracted
-       parasitics, from the scrub write-back input ``wb_req[230]`` through
-       its input buffer and the write buffer's data select (AO332x1) to
-       ``wdata_in[28]`` of a 64x64 register file of tile 2, whose hold time
-       is 50 ps. Hold was repaired to 10 ps after global routing, as for
-       every unit. The 32-bit layout of the unit meets hold with 9.7 ps.
-   * - scrub_correct and fill_zero in four states
-     - On the ECC build both tests fail in the four-state simulator, on the
-       synthesized netlist (``make gate ECC=1``) and on the RTL alike, at
-       the same cycle and with the same register values. In scrub_correct
-       one of the 40 SCRUB_POS samples lies outside the range (cycle
-       3,012). In fill_zero, ECC_STATUS shows no fill in progress and STATE
-       no WRITES_BUSY at cycle 939, just after FILL, although the fill then
-       writes its 300 lines. Their two-state runs were not part of this
-       check.
+   * - ECC tests failing in two-state simulation
+     - The tests of ``dv/tests/known_failing.txt`` on the ECC build have
+       not passed on this revision. On the first full run of the ECC list,
+       nine failed: ecc_rmw_outcomes and ecc_final_half on test faults
+       (an interrupt left set by the case before, a post count above the
+       ECC build's arm limit), scrub_correct, scrub_uncorrectable and
+       scrub_load_timing on readings of SCRUB_POS and of LOAD_TIMING during
+       a scrub line that the specification now states, scrub_power on a
+       scrub line started after the idle count had reached power-down
+       entry, fill_zero and fill_refusals on fill_busy rising a cycle after
+       the FILL command, and fill_host_reads on the cycle watchdog, which was
+       not analysed. Each of the others has a fix in the RTL or the test
+       since that run, but no run of the ECC list has finished on the fixed
+       revision. The other tests of
+       the list are new or changed since that run and have not run on the
+       top-level testbench. The 32-bit list passes in full.
 
 Weaknesses found
 ----------------
@@ -168,6 +167,60 @@ Weaknesses found
        and 61 are proved equivalent for the scrub unit in the ECC
        configuration only. That the 32-bit build holds no instance of the
        unit is read from ``eph_dmc``, and no proof checks it.
+   * - ECC mutant rows
+     - The eight rows drawn over the ECC build's new units (54 to 61) fell
+       seven in ``eph_scrub`` and ``eph_fill`` and one in a branch of the
+       scrub unit that no build elaborates (with 58 and 59), so
+       ``eph_merge_buffer``, ``eph_rmw_track``, ``eph_read_ecc_event``,
+       ``eph_ecc_regs``, the codec and ``eph_sched_batch`` have no row. Rows
+       up to 61 were drawn from a random source that repeated the seed's
+       text, which made shuf take neighbouring lines. No row names a
+       top-level test of the ECC build, so that path of ``make mutants`` has
+       not run.
+   * - fill writes found by tag
+     - The fill counts its own writes out of the DFI by write tag 1, so
+       every other write that is not capture's must carry tag 0. Only a
+       simulation assertion checks this. The fill's room compare is
+       registered, so it stops one write queue entry earlier than the
+       architecture's rule.
+   * - read-modify-write reads behind host reads
+     - A read-modify-write's read waits in ``eph_rmw_track`` until the read
+       queue takes it. Host reads inserted every cycle can keep it waiting,
+       so its wait is bounded only by the host read queue's depth. No test
+       measures that wait.
+   * - ECC zero-loss margin and upsets
+     - ecc_zero_loss keeps every read within 1,024 cycles with a maximum of
+       982 on seed 1, against 860 on the 32-bit build, and no further seed
+       of the ECC build has run. Its upsets are transient inversions on the
+       way out of the device, so the scrub finds none of them in DRAM.
+   * - ECC cases without a test
+     - No test arms an injection in the cycle in which a write's data is
+       sent (E11), clears a log in the cycle of a read with an error (E10),
+       queues five partial writes under capture with a scrub write-back
+       waiting (E12), or makes the scrub phase cases E3 and E4.
+       scrub_drop_capture makes its case only when a record becomes a
+       capture write within about 12 cycles of the scrub read, and counts
+       the rounds in which it did. The drop tests start the competing write
+       after the scrub's RD, so a write between the line's start and its RD
+       is not tested.
+   * - 32-bit tests left off the ECC list
+     - partial_write_order waits for the B of a second partial write to a
+       line while the scheduler is held, and on the ECC build that write is
+       held at insert until the first one's WR. apb_errors and the power
+       register tests take the ECC build's register offsets as unmapped.
+       None of them runs on the ECC build.
+   * - file length
+     - ``eph_regs``, ``eph_read_data_path`` and ``eph_write_queue`` have
+       grown to about 660, 640 and 610 lines, past the split at about 600.
+   * - coverage of early returns
+     - The simulator counts an ``if`` arm of a function whose body is a
+       ``return`` as not hit even when it runs (``eph_settings`` line 138
+       reads 0 while ``cg_apb.refusal.timing`` is hit). ``dv/coverage_summary.py``
+       checks the 90% over all RTL, not per file.
+   * - testbench lines in coverage
+     - ``dv/coverage.vlt`` leaves the testbench's own lines out of the
+       coverage build, so that its C++ builds within the machine's memory.
+       Cover point bins of the testbench are still counted.
 
 Features not yet built
 ----------------------
@@ -178,15 +231,6 @@ Features not yet built
 
    * - Feature
      - State
-   * - sideband ECC with scrubbing
-     - Planned and reviewed in the architecture document (section Sideband
-       ECC and scrubbing, findings R17, R18 and E1 to E14). The Hsiao
-       encoder and decoder, their generated H table, their proof (``make
-       formal``, job ``ecc``) and unit testbench, and the testbench's 40-bit
-       device and PHY models with bit flips and stuck bits are built, but
-       ``CFG.ecc`` is not wired into ``eph_dmc``. Read-modify-write, the
-       scrub unit, fill, the ECC registers and every top-level ECC test are
-       still to be built.
    * - two-rank support, refresh management counters, timestamp-delta
        compression, multi-segment capture, timestamp-range search
      - Later features of the requirements, not started.
