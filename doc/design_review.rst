@@ -698,12 +698,11 @@ Review of sideband ECC
 The architecture review found two faults in the first outline of sideband
 ECC (R17 and R18). The detailed plan in the architecture was then reviewed by
 one reviewer, who had the plan, the architecture and the interface, and who
-worked cases through it with the reset values. The feature is not yet in
-the block. Only the decoder proof (``make formal``, job ``ecc``), the
-codec's unit testbench (``make test-unit-ecc``) and that of the
-testbench's ECC models (``make test-unit-ecc-model``) have run, and the
-top-level tests named below are planned with the rest of the feature and do
-not exist yet.
+worked cases through it with the reset values. The last column names the
+proofs and the top-level tests of the ECC build (``make test-ecc``) that
+make each case. The tests listed in ``dv/tests/known_failing.txt`` have not
+passed on this revision (``doc/known_issues.rst``), and a case without a
+test is listed there too.
 
 .. list-table::
    :header-rows: 1
@@ -726,9 +725,8 @@ not exist yet.
        record after a wrap, so the oldest pointer skips it when ``H`` is
        odd, and ARM needs ``pre_count + 1 + post_count`` of at most
        ``2 * size - 1``.
-     - planned: capture stop with a held record, uploaded without error,
-       before and after a wrap. A 32-byte write over a line with a
-       double-bit error, then a read of both halves.
+     - ecc_final_half, ecc_final_half_upload, ecc_arm_size,
+       ecc_half_write
    * - R18
      - A codeword poisoned by inverting two check bits has an even
        syndrome. A later upset of one of them leaves a single column,
@@ -739,9 +737,8 @@ not exist yet.
        column of H (weight 1 or 3) equals. A poisoned codeword, and one
        with any single further flip, reads as uncorrectable.
      - ``make formal`` (ecc, ``eph_ecc_poison_flagged``,
-       ``eph_ecc_poison_single_flagged``), ``make test-unit-ecc``. Planned:
-       a poisoned line with an injected flip, read by the host and the
-       scrub.
+       ``eph_ecc_poison_single_flagged``), ``make test-unit-ecc``,
+       ecc_poison_flip (host read), ecc_poison_scrub (scrub)
    * - E1
      - A clear and set of ``scrub_enable``, or LOAD_TIMING, while a scrub
        read is in flight starts the next line at the base. The old line's
@@ -753,8 +750,7 @@ not exist yet.
        write-back entry is freed, and no line starts before that. An
        outstanding line always runs to its end. A restart only sets the
        next position.
-     - planned: enable cleared and set, and LOAD_TIMING, with a scrub read
-       in flight that holds a correctable error
+     - scrub_enable_clear, scrub_load_timing
    * - E2
      - ``scrub_enable`` written before RUN_INIT lets the scrub insert a
        read, and the scheduler issues ACT and RD before init, or to a DRAM
@@ -762,8 +758,7 @@ not exist yet.
      - high
      - No scrub line starts before INIT_DONE or while init runs. The
        enable is kept until then.
-     - planned: enable written before init, with the device model
-       checking every command
+     - scrub_before_init
    * - E3
      - A scrub read that hits a bank's open row holds the PRE that a host
        batch read to another row of that bank needs, until the scrub's RD,
@@ -774,8 +769,8 @@ not exist yet.
        its bank. The latency and loss budgets now also count the scrub RD
        in the previous phase and a queued write-back: 956 cycles and a
        113-cycle merger stall.
-     - planned: a scrub line in the bank of a host batch read on another
-       row, and zero_loss on the ECC build
+     - ecc_zero_loss only. No test places a scrub line in the bank of a
+       host batch read on another row.
    * - E4
      - A phase made due by the scrub alone for a line in capture's bank
        index reaches the idle limit of R2 before its RD, because the PRE
@@ -788,8 +783,8 @@ not exist yet.
        In such a phase it counts as a host batch read, so the phase ends
        after its RD. Pass times are stated for capture alone, and that the
        scrub stops while capture saturates the bus.
-     - planned: scrub line in capture's index on capture alone, and the
-       utilization run on the ECC build
+     - utilization and ecc_utilization only. No test places a scrub line
+       in capture's index on capture alone.
    * - E5
      - Host writes to a line whose read-modify-write waits for its read sit
        behind it in the write queue, about 25 entries at one write every
@@ -798,8 +793,7 @@ not exist yet.
      - An AXI chunk to a line with an unissued read-modify-write waits at
        insert, with the AXI writes behind it. A capture write to such a
        line is the stated exception, with no capture bound claimed.
-     - planned: a partial write followed by full writes to its line every
-       16 cycles under capture
+     - ecc_rmw_younger_waits, ecc_rmw_younger_held, without capture
    * - E6
      - With the scrub at its reset interval, each line restarts the idle
        counter, so the block never reaches ``idle_sr`` and rarely
@@ -809,7 +803,7 @@ not exist yet.
        scrub starts lines only in the active state, entry waits for an
        outstanding line, and lines resume on wake. An idle block scrubs
        until power-down, which is stated.
-     - planned: scrubbing into power-down and self-refresh and out
+     - scrub_power
    * - E7
      - A read-modify-write read over a line never written counts and logs
        uncorrectable codewords that the write replaces, which takes the
@@ -817,8 +811,7 @@ not exist yet.
      - medium
      - Codewords that the mask covers fully are neither counted nor
        logged.
-     - planned: the 32-byte write of R17, then a scrubbed real error,
-       checking the log
+     - ecc_half_write
    * - E8
      - A beat read as all zeros is the clean codeword of zero data, so a
        lost or unpowered read returns zeros with OKAY and the scrub counts
@@ -845,15 +838,14 @@ not exist yet.
      - The first line in RD order wins, then the lowest beat. An error in
        the cycle of ECC_LOG_CLEAR is taken by the cleared log.
        COUNTER_CLEAR clears both counters.
-     - planned: back-to-back reads with errors in both lines, and a clear
-       in the cycle of an error
+     - none
    * - E11
      - Injection armed while a write's data is being sent could hit that
        write or the next, so the test cannot predict the line.
      - low
      - The target is the first write whose buffer read falls in a cycle
        after the APB write that sets ``arm``.
-     - planned: injection armed during a write's data
+     - ecc_inject_rearm
    * - E12
      - The order of the partial chunk and the scrub lookup on the read
        queue's insert port was not given, nor whether an AXI chunk held at
@@ -862,8 +854,7 @@ not exist yet.
      - low
      - Order host read, partial chunk, scrub lookup. A held AXI chunk does
        not count as waiting.
-     - planned: five partial writes under capture, with a scrub
-       write-back waiting
+     - none
    * - E13
      - RUN_INIT was not refused during a fill. A fill inserting a write a
        cycle keeps the write queue above ``wm_read``, so host reads during
@@ -872,10 +863,10 @@ not exist yet.
      - RUN_INIT is refused while a fill runs. While an unblocked read
        waits, the fill inserts only while the queue is under ``wm_read``,
        so reads keep the host read bound.
-     - planned: host reads during a fill, and RUN_INIT refused
+     - fill_host_reads, fill_refusals
    * - E14
      - The power-down and self-refresh read bounds (55 and 238 cycles)
        were not updated for the decode stage.
      - low
      - 56 and 239 cycles on the ECC build.
-     - planned: the power-state read tests on the ECC build
+     - none. The power-state read tests do not run on the ECC build.

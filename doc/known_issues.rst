@@ -194,10 +194,10 @@ Weaknesses found
        of the ECC build has run. Its upsets are transient inversions on the
        way out of the device, so the scrub finds none of them in DRAM.
    * - ECC cases without a test
-     - No test arms an injection in the cycle in which a write's data is
-       sent (E11), clears a log in the cycle of a read with an error (E10),
+     - No test clears a log in the cycle of a read with an error (E10),
        queues five partial writes under capture with a scrub write-back
-       waiting (E12), or makes the scrub phase cases E3 and E4.
+       waiting (E12), makes the scrub phase cases E3 and E4, or measures
+       the power-state read bounds on the ECC build (E14).
        scrub_drop_capture makes its case only when a record becomes a
        capture write within about 12 cycles of the scrub read, and counts
        the rounds in which it did. The drop tests start the competing write

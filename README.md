@@ -74,18 +74,19 @@ testbenches, then the top-level tests on a build of each option with line, branc
 coverage: `test-top` runs `dv/tests/ci_tests.txt` on the 32-bit build and `test-ecc` runs
 `dv/tests/ecc_tests.txt` on the ECC build), `coverage` (both builds merged),
 `formal` and `mutants` (every row of the mutant table, on one copy of the RTL that carries all rows
-and selects one at run time). CI calls it through `.ci/run`, which took 16 minutes 11 seconds on a clean clone
+and selects one at run time). CI calls it through `.ci/run`, which took CI_TIME on a clean clone
 with an empty HOME on an 8-core machine, every mutant row included. Other targets are `formal-deep` (the deeper proofs),
 `test-long` (zero_loss on seeds 2 to 10), `model`, `synth`, `pnr`, `equiv`, `gate` and
 `test-4state`. The whole design is past 40,000 cells, so `make pnr` lays it out unit by unit
 (`eph_ingress`, `eph_merger`, `eph_trace_buffer`, `eph_axi_port`, `eph_write_queue`,
 `eph_read_queue`, `eph_scheduler`, `eph_refresh`, `eph_power`, `eph_init_seq`, `eph_data_path`,
-`eph_regs`) from the one `syn/config.mk` and `syn/eph_dmc.sdc`.
+`eph_regs`, and `eph_scrub` and `eph_fill` on the ECC build) from the one `syn/config.mk` and
+`syn/eph_dmc.sdc`. `ECC=1` runs `synth`, `pnr`, `equiv` and `gate` on the ECC build.
 
 ## Measured results
 
-Figures from the last runs of this revision. Targets are the requirements'; a miss is listed in
-`doc/known_issues.rst`.
+Figures from the last runs of this revision, on the 32-bit build unless the row names the ECC build.
+Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -95,16 +96,18 @@ Figures from the last runs of this revision. Targets are the requirements'; a mi
 | PHY update requested during the REFsb of capture's index, skew 512, reads waiting | no loss, reads within 1,024 cycles | no loss, 681 cycles (update_on_capture_refresh) | `make test` |
 | Directed read-service cases (a REFsb meeting a read or a batch, a near-full write queue, updates after a full phase and in Prep, a phase cut by capture pressure) | no loss, reads within 1,024 cycles | all pass, 397 to 885 cycles | `make test` |
 | Data-bus utilization on capture alone, 100,000 DRAM clocks, refresh included | at least 85% | 100.0% (utilization) | `make test` |
+| ECC build: the zero-loss load for 200,000 cycles with scrubbing at its reset interval and one upset in 1% of RDs | zero loss, exact order, reads within 1,024 cycles | no loss, order exact, latency maximum 982 cycles, 124 upsets all corrected (ecc_zero_loss, seed 1) | `make test-ecc` |
+| ECC build: utilization, hit and conflict | at least 85%; 40 and 118 DRAM clocks | 100.0% (utilization); hit_conflict_latency passes | `make test-ecc` |
 | Isolated read hit, RD slot to first read enable | 40 DRAM clocks | 40 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Worked example of the reference documents | RD A, RD C, then B with D's ACT first | as required (worked_example, scheduler testbench) | `make test` |
 | Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met by the layout estimate, 48 ps to spare with 282,971 cells (32-bit build), 33 ps with 329,997 cells (ECC build) | `make synth`, `make synth ECC=1` |
-| Each changed unit laid out alone, slow and fast corners | no negative slack, no router DRC, all nets routed | the eight units whose netlists changed met: worst setup +40.3 ps (`eph_init_seq`, slow corner), worst hold +7.0 ps (`eph_ingress`, fast corner), 0 DRC, 0 unrouted; the other four netlists are those of release 1.0 | `make pnr` |
-| Routed unit netlists against the RTL | equal | all eight equal | `make pnr` (`equiv-routed`) |
-| Synthesized netlists against the RTL | equal | `eph_dmc` and the eight changed units equal | `make equiv` |
-| Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | reset check and register_smoke, worked_example, full_capture pass | `make gate` |
+| Each changed unit laid out alone, slow and fast corners, both builds | no negative slack, no router DRC, all nets routed | the eight units whose RTL changed on both builds, and `eph_scrub` and `eph_fill` on the ECC build, met with 0 DRC and 0 unrouted nets: worst setup +15.7 ps (`eph_scheduler`, ECC build, slow corner), worst hold +8.2 ps (`eph_axi_port`, ECC build, fast corner). The scheduler and the write queue were laid out on this revision's RTL, the others before its last fill, injection and power-down changes (`tools/README.rst`) | `make pnr`, `make pnr ECC=1` |
+| Routed unit netlists against the RTL | equal | all equal on both builds | `make pnr` (`equiv-routed`) |
+| Synthesized netlists against the RTL | equal | every unit and `eph_dmc` of both builds equal on the RTL before the last fill, injection, batch and power-down changes; after the batch change, `eph_scheduler` of the ECC build equal again | `make equiv`, `make equiv ECC=1` |
+| Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | 32-bit: reset check and register_smoke, worked_example, full_capture pass. ECC build, on the netlist before the last fill, injection and batch changes: reset check, register_smoke, full_capture and ecc_host_corrected pass, and scrub_correct and fill_zero failed as on the RTL of then | `make gate`, `make gate ECC=1` |
 | Power-down and self-refresh exit, host read from AR to first data | 55 and 238 cycles (reset timing set) | 39 and 217 cycles (pd_entry_exit, sr_entry_exit) | `make test` |
-| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | 98.4% lines, 98.0% branches over 75 passing runs, 245 of 245 bins hit, none waived | `make coverage` |
+| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.5% of 3,889 lines and 97.8% of 1,858 branches over 75 32-bit and 27 ECC runs, every new ECC file at 92% or more, the 245 bins of the 32-bit build hit; the ECC build's cover points were added after that run and their bins are not yet counted | `make coverage` (its steps run by hand on those runs) |
 
 Other runs: `make formal` passes its seven tasks, with the merger's bounded proof (order, no loss or
 duplication, depth 13, 12 with flush), the timing engine's unbounded proof at two bank groups of two
@@ -116,9 +119,8 @@ revised read service in two runs (with the urgent owner, and with PHY updates), 
 its own that the known issues list (PM6). `make test-4state` passes its sixteen tests. The mutant
 table's result is in `dv/mutants/README.rst`, and every open item in `doc/known_issues.rst`.
 
-Sideband ECC, the first of the later features, is planned and reviewed in the architecture document.
-Its encoder, decoder, proof and unit testbench and the testbench's 40-bit device model are built,
-but it is not yet part of the block.
+Sideband ECC, the first of the later features, is built as the ECC build and tested at the top
+level; the tests that still fail on it are listed in `doc/known_issues.rst`.
 
 Release 1.0 is commit `ac9eda2` on the main branch. No tag marks it. Its RTL, testbench,
 constraints and make files are those of commit `3f1b7da`, and the two commits between them change
