@@ -102,7 +102,7 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 | Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Worked example of the reference documents | RD A, RD C, then B with D's ACT first | as required (worked_example, scheduler testbench) | `make test` |
 | Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met by the layout estimate, 48 ps to spare with 282,971 cells (32-bit build), 33 ps with 329,997 cells (ECC build) | `make synth`, `make synth ECC=1` |
-| Each changed unit laid out alone, slow and fast corners, both builds | no negative slack, no router DRC, all nets routed | the eight units whose RTL changed on both builds, and `eph_scrub` and `eph_fill` on the ECC build, met with 0 DRC and 0 unrouted nets: worst setup +15.7 ps (`eph_scheduler`, ECC build, slow corner), worst hold +8.2 ps (`eph_axi_port`, ECC build, fast corner). The scheduler and the write queue were laid out on this revision's RTL, the others before its last fill, injection and power-down changes (`tools/README.rst`) | `make pnr`, `make pnr ECC=1` |
+| Each changed unit laid out alone, slow and fast corners, both builds | no negative slack, no router DRC, all nets routed | the eight units whose RTL changed on both builds, and `eph_scrub` and `eph_fill` on the ECC build, met with 0 DRC and 0 unrouted nets: worst setup +15.7 ps (`eph_scheduler`, ECC build, slow corner), worst hold +8.2 ps (`eph_axi_port`, ECC build, fast corner). The write queue of both builds and the ECC build's scheduler were laid out on this revision's RTL, the others before its last fill, injection, batch and power-down changes (`tools/README.rst`) | `make pnr`, `make pnr ECC=1` |
 | Routed unit netlists against the RTL | equal | all equal on both builds | `make pnr` (`equiv-routed`) |
 | Synthesized netlists against the RTL | equal | every unit and `eph_dmc` of both builds equal on the RTL before the last fill, injection, batch and power-down changes; after the batch change, `eph_scheduler` of the ECC build equal again | `make equiv`, `make equiv ECC=1` |
 | Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | 32-bit: reset check and register_smoke, worked_example, full_capture pass. ECC build, on the netlist before the last fill, injection and batch changes: reset check, register_smoke, full_capture and ecc_host_corrected pass, and scrub_correct and fill_zero failed as on the RTL of then | `make gate`, `make gate ECC=1` |
