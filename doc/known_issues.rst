@@ -254,18 +254,20 @@ Checks not run in CI
    * - four-state simulation, gate level, layout, equivalence, synthesis
      - Release targets (``make test-4state``, ``make gate``, ``make pnr``,
        ``make equiv``, ``make synth``), run by hand, each on one build at a
-       time (``ECC=1`` for the ECC build). On this revision ``make synth``
-       and ``make equiv`` ran on the whole design and every unit of both
-       builds, ``make pnr`` on the eight units whose RTL changed on both
-       builds and on ``eph_scrub`` and ``eph_fill`` of the ECC build, and
-       ``make gate`` on both builds (``tools/README.rst``). The ECC
-       build's write queue misses hold at the fast corner, and two of its
-       gate-level tests fail (above). Every other check passed. After the
-       batch stage's counts became sum trees, ``make synth`` ran again on
-       ``eph_dmc`` and ``eph_scheduler`` of both builds only, and both
-       builds meet the clock. ``make equiv``, ``make pnr`` and ``make
-       gate`` were not run on those netlists. The layouts of
-       ``eph_ingress``, ``eph_merger``, ``eph_refresh`` and
-       ``eph_init_seq`` were not rerun on either build,
-       and ``make test-4state`` did not run. The gate-level reset check and
-       the tests on the netlist run in the four-state simulator.
+       time (``ECC=1`` for the ECC build). On this revision ``make synth``,
+       ``make equiv`` and ``make gate`` ran on both builds, and ``make pnr``
+       on the eight units whose RTL changed on both builds and on
+       ``eph_scrub`` and ``eph_fill`` of the ECC build, all before the last
+       changes to the fill, injection, batch stage and power-down rule.
+       Every layout met, and the ECC build's gate-level run failed
+       scrub_correct and fill_zero, as its RTL then did. After those
+       changes ``make synth`` ran on ``eph_dmc`` and ``eph_scheduler`` of
+       both builds, which meet the clock, the write queue of both builds
+       and the ECC build's scheduler were laid out again and met, and the
+       ECC build's scheduler was proved equal to its RTL. The other units'
+       layouts and proofs, ``eph_dmc``'s proofs, the 32-bit scheduler's
+       layout and ``make gate`` were not rerun on the final RTL. The
+       layouts of ``eph_ingress``, ``eph_merger``, ``eph_refresh`` and
+       ``eph_init_seq`` were not rerun on either build, and ``make
+       test-4state`` did not run. The gate-level reset check and the tests
+       on the netlist run in the four-state simulator.
