@@ -23,6 +23,13 @@ Failing tests and missed targets
        drain gives three markers, not the one the review expected. The test
        uses a 155-record burst for the single-marker case and checks each
        marker of a longer burst.
+   * - CI time
+     - ``make check`` now builds the top-level testbench twice, and the ECC
+       build's C++ holds a few very large files, which take over ten
+       minutes each to compile. On a clean clone, on a machine shared with
+       other jobs, lint and the two builds took about half an hour, against
+       the half-hour aim for the whole of CI. No run has been timed to the
+       end on this revision.
    * - ECC tests failing in two-state simulation
      - The tests of ``dv/tests/known_failing.txt`` on the ECC build have
        not passed on this revision. On the first full run of the ECC list,

@@ -74,8 +74,10 @@ testbenches, then the top-level tests on a build of each option with line, branc
 coverage: `test-top` runs `dv/tests/ci_tests.txt` on the 32-bit build and `test-ecc` runs
 `dv/tests/ecc_tests.txt` on the ECC build), `coverage` (both builds merged),
 `formal` and `mutants` (every row of the mutant table, on one copy of the RTL that carries all rows
-and selects one at run time). CI calls it through `.ci/run`, which took CI_TIME on a clean clone
-with an empty HOME on an 8-core machine, every mutant row included. Other targets are `formal-deep` (the deeper proofs),
+and selects one at run time). CI calls it through `.ci/run`. On this revision no run of it has been timed to the end: on a
+clean clone with an empty HOME, on an 8-core machine shared with other jobs, lint and the two
+testbench builds alone took about half an hour, so the half-hour aim is missed
+(`doc/known_issues.rst`). Other targets are `formal-deep` (the deeper proofs),
 `test-long` (zero_loss on seeds 2 to 10), `model`, `synth`, `pnr`, `equiv`, `gate` and
 `test-4state`. The whole design is past 40,000 cells, so `make pnr` lays it out unit by unit
 (`eph_ingress`, `eph_merger`, `eph_trace_buffer`, `eph_axi_port`, `eph_write_queue`,
