@@ -31,21 +31,14 @@ Failing tests and missed targets
        the half-hour aim for the whole of CI. No run has been timed to the
        end on this revision.
    * - ECC tests failing in two-state simulation
-     - The tests of ``dv/tests/known_failing.txt`` on the ECC build have
-       not passed on this revision. On the first full run of the ECC list,
-       nine failed: ecc_rmw_outcomes and ecc_final_half on test faults
-       (an interrupt left set by the case before, a post count above the
-       ECC build's arm limit), scrub_correct, scrub_uncorrectable and
-       scrub_load_timing on readings of SCRUB_POS and of LOAD_TIMING during
-       a scrub line that the specification now states, scrub_power on a
-       scrub line started after the idle count had reached power-down
-       entry, fill_zero and fill_refusals on fill_busy rising a cycle after
-       the FILL command, and fill_host_reads on the cycle watchdog, which was
-       not analysed. Each of the others has a fix in the RTL or the test
-       since that run, but no run of the ECC list has finished on the fixed
-       revision. The other tests of
-       the list are new or changed since that run and have not run on the
-       top-level testbench. The 32-bit list passes in full.
+     - fill_host_reads runs past its 400,000-cycle watchdog, which has
+       not been analysed. ecc_final_half_upload failed because its wrapped
+       captures asked for more post-trigger records than the ECC build's
+       arm limit allows; the test now asks for at most 30 on its 16-burst
+       buffer but has not run since. scrub_drop_capture had not finished
+       when this revision was committed. The three stay in
+       ``dv/tests/known_failing.txt``. Every other test of both lists
+       passed on a clean clone of this revision (``make test``).
 
 Weaknesses found
 ----------------

@@ -599,16 +599,13 @@ while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of
 the ECC build are in their own files of ``dv/tests/ecc``.
 
-The first run of the ECC list had 36 tests, of which 27 passed. The nine
-that failed (ecc_final_half, ecc_rmw_outcomes, fill_zero, fill_refusals,
-fill_host_reads, scrub_correct, scrub_load_timing, scrub_power and
-scrub_uncorrectable) have since had fixes in the RTL or the test, except
-fill_host_reads, and the list has gained the tests above. No run of the
-list on this revision has finished, so ``dv/tests/known_failing.txt`` holds
-every test of the list that has not passed since its last change, and
-``doc/known_issues.rst`` says why. On that first run ecc_zero_loss passed
-with no loss and a latency maximum of 982 cycles, utilization measured
-100.0% and hit_conflict_latency passed (``make test-ecc``). The cover points of
+On a clean clone of this revision every test of the ECC list passed
+except fill_host_reads (cycle watchdog) and ecc_final_half_upload (ARM
+refused for a post count above the arm limit, since corrected in the test),
+and scrub_drop_capture had not finished. Those three are listed in
+``dv/tests/known_failing.txt``. ecc_zero_loss had no loss and a latency
+maximum of 982 cycles, utilization measured 100.0% and hit_conflict_latency,
+ecc_utilization and ecc_hit_conflict passed (``make test-ecc``). The cover points of
 the ECC build are listed under Cover points.
 
 Unit testbenches

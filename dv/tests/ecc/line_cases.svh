@@ -35,7 +35,8 @@
       int dirty = 0;
 
       // a fresh stretch of never-written lines each round
-      buffer = cap_buffer(64'h500 + 64'h80 * rounds, wrap ? 16 : 64, 0, 40 + $urandom_range(20));
+      buffer = cap_buffer(64'h500 + 64'h80 * rounds, wrap ? 16 : 64, 0,
+                          wrap ? 20 + $urandom_range(10) : 40 + $urandom_range(20));
       cap_load(buffer, reason);
       cap_expect(reason == ErrNone, $sformatf("LOAD_TIMING refused, reason %0d", reason));
       ecc_counts(start);
