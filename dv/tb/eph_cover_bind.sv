@@ -502,6 +502,9 @@ bind eph_ecc_regs eph_ecc_regs_cover u_ecc_regs_cover (
     .irq_fill_done(irq_fill_done)
 );
 
+// The gate-level run puts a shell named eph_dmc around the netlist, which has none of these
+// internal signals, so this bind is left out there.
+`ifndef EPH_GATE_NETLIST
 bind eph_dmc eph_scrub_cover #(
     .HostEntries(CFG.rq_depth),
     .Entries(RqEntries)
@@ -533,4 +536,5 @@ bind eph_dmc eph_scrub_cover #(
     .fill_done(fill_done),
     .rmw_busy(|u_write_queue.g_merge.u_rmw_track.unissued)
 );
+`endif
 `endif
