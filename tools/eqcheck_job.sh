@@ -31,6 +31,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: ${EQCHECK_WALL:-3600}
+${EQCHECK_RSS_GB:+budget_rss_gb: $EQCHECK_RSS_GB}
 threads: ${EQCHECK_THREADS:-4}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
