@@ -254,20 +254,28 @@ Checks not run in CI
    * - four-state simulation, gate level, layout, equivalence, synthesis
      - Release targets (``make test-4state``, ``make gate``, ``make pnr``,
        ``make equiv``, ``make synth``), run by hand, each on one build at a
-       time (``ECC=1`` for the ECC build). On this revision ``make synth``,
-       ``make equiv`` and ``make gate`` ran on both builds, and ``make pnr``
-       on the eight units whose RTL changed on both builds and on
-       ``eph_scrub`` and ``eph_fill`` of the ECC build, all before the last
-       changes to the fill, injection, batch stage and power-down rule.
-       Every layout met, and the ECC build's gate-level run failed
-       scrub_correct and fill_zero, as its RTL then did. After those
-       changes ``make synth`` ran on ``eph_dmc`` and ``eph_scheduler`` of
-       both builds, which meet the clock, the write queue of both builds
-       and the ECC build's scheduler were laid out again and met, and the
-       ECC build's scheduler was proved equal to its RTL. The other units'
-       layouts and proofs, ``eph_dmc``'s proofs, the 32-bit scheduler's
-       layout and ``make gate`` were not rerun on the final RTL. The
-       layouts of ``eph_ingress``, ``eph_merger``, ``eph_refresh`` and
-       ``eph_init_seq`` were not rerun on either build, and ``make
-       test-4state`` did not run. The gate-level reset check and the tests
-       on the netlist run in the four-state simulator.
+       time (``ECC=1`` for the ECC build). On the final RTL ``make synth``
+       ran on both builds, and every unit and both whole builds meet the
+       clock, the whole ECC build with 5 ps to spare. ``make pnr`` laid out
+       again every unit whose RTL changed after its last layout (the
+       scheduler, data path, registers and power unit of the 32-bit build,
+       and the data path, registers, power unit and fill of the ECC build),
+       and ``eph_ingress``, ``eph_merger``, ``eph_refresh`` and
+       ``eph_init_seq`` of both builds. Every layout routed with no DRC
+       violation and no unrouted net and met setup and hold at both
+       corners, and ``equiv-routed`` proved each routed netlist equal to its
+       RTL. The write queue of both builds and the ECC build's scheduler
+       had been laid out on this RTL already. The trace buffer, AXI port,
+       read queue and scrub unit were not laid out again, because their RTL
+       has not changed since their layouts and their netlists have the same
+       cells and slack as then. ``make equiv`` proved every unit of both
+       builds equal to its RTL. ``eph_dmc`` was not proved on the final RTL
+       of either build. With a memory budget of 6 GB, the share of the
+       machine that the run had, two runs of the 32-bit proof ended with no
+       answer, and the ECC build's proof was not started. It was last
+       proved before the last fill, injection, batch and power-down
+       changes, and needs a run with more memory. ``make gate`` passed on
+       both builds, scrub_correct and fill_zero of the ECC build among its
+       tests, and ``make test-4state`` passed its sixteen tests, which run on
+       the 32-bit build only. The gate-level reset check and the tests on
+       the netlist run in the four-state simulator.
