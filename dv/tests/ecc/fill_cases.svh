@@ -1,9 +1,15 @@
   localparam eph_burst_addr_t FillBase = 27'h20400;
   localparam int FillLarge = 2048;
 
-  // first cycle each line read back zero; written from forked readers, which cannot write an
-  // associative array local to the task
+  // State shared with the forked readers of fill_host_reads. The two-state simulator hands a task
+  // variable that only the task changes to a forked process as a copy, so a stop flag in the task
+  // would never reach the readers.
   longint fl_zero_since[eph_burst_addr_t];
+  bit fl_filling;
+  int fl_old_reads;
+  int fl_zero_reads;
+  int fl_outside_reads;
+  int fl_slowest;
 
   task automatic fl_status(output logic [31:0] status);
     u_apb.read_ok(RegEccStatus, status);
@@ -201,14 +207,14 @@
     localparam int ReadBound = 1024;
     logic [31:0] reason;
     longint done;
-    bit filling = 1;
-    int old_reads = 0;
-    int zero_reads = 0;
-    int outside_reads = 0;
-    int slowest = 0;
 
     set_watchdog(400_000);
     fl_zero_since.delete();
+    fl_filling = 1;
+    fl_old_reads = 0;
+    fl_zero_reads = 0;
+    fl_outside_reads = 0;
+    fl_slowest = 0;
     sc_bring_up(FillBase, FillLarge);
     sc_prefill(FillBase, FillLarge);
     sc_prefill(ScOtherBase, 64);
@@ -218,7 +224,7 @@
     for (int w = 0; w < Workers; w++) begin
       fork
         automatic int id = w;
-        while (filling) begin
+        while (fl_filling) begin
           bit in_range = $urandom_range(3) != 0;
           eph_burst_addr_t b = in_range ? FillBase + $urandom_range(FillLarge - 1) : ScOtherBase + $urandom_range(63);
           eph_axi_txn t = u_axi.new_read(id, byte_of(b), 1);
@@ -228,18 +234,18 @@
           wait_done(t, 5000);
           seen = read_line_of(t);
           latency = int'(t.first_data_cycle - t.accept_cycle);
-          if (latency > slowest) slowest = latency;
+          if (latency > fl_slowest) fl_slowest = latency;
           ecc_expect(latency <= ReadBound, $sformatf("read of line %07h during the fill took %0d cycles", b, latency));
           ecc_expect(t.resp.size() == 2 && t.resp[0] == RespOkay && t.resp[1] == RespOkay,
                     $sformatf("read of line %07h during the fill answered %p", b, t.resp));
           if (!in_range) begin
-            outside_reads++;
+            fl_outside_reads++;
             ecc_expect(seen === sc_data[b], $sformatf("read of line %07h outside the range returned other data", b));
           end else if (seen === '0) begin
-            zero_reads++;
+            fl_zero_reads++;
             if (!fl_zero_since.exists(b) || fl_zero_since[b] > t.accept_cycle) fl_zero_since[b] = t.accept_cycle;
           end else begin
-            old_reads++;
+            fl_old_reads++;
             ecc_expect(seen === sc_data[b], $sformatf("read of line %07h during the fill returned neither its data nor zero",
                                                      b));
             ecc_expect(!fl_zero_since.exists(b) || fl_zero_since[b] > t.accept_cycle,
@@ -250,12 +256,12 @@
       join_none
     end
     fl_wait_done(60_000, done);
-    filling = 0;
+    fl_filling = 0;
     wait fork;
 
     $display("%s: %0d reads of old data, %0d of zero, %0d outside the range, slowest first beat %0d cycles",
-             test_name, old_reads, zero_reads, outside_reads, slowest);
-    ecc_expect(old_reads + zero_reads >= 20, "fewer than 20 reads of the range during the fill");
+             test_name, fl_old_reads, fl_zero_reads, fl_outside_reads, fl_slowest);
+    ecc_expect(fl_old_reads + fl_zero_reads >= 20, "fewer than 20 reads of the range during the fill");
     ecc_expect(fl_not_zero(FillBase, FillLarge) == 0, "range not zero after the fill");
     for (int k = 0; k < 8; k++) begin
       eph_burst_addr_t b = FillBase + $urandom_range(FillLarge - 1);

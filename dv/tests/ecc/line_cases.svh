@@ -428,6 +428,9 @@
     ecc_expect(made != 0, "no FILL accepted between a scrub read and its write-back");
   endtask
 
+  // the host reader's stop flag, at file scope so that the forked reader sees it change
+  bit lc_reading;
+
   // Capture completes a line just after the scrub has read it with a correctable error. Host reads
   // elsewhere give the scrub its read phases while capture runs. When the capture write is inserted
   // before the write-back, the write-back is dropped; either way DRAM holds the records.
@@ -438,11 +441,11 @@
     eph_ref_pkg::eph_ref_capture capture;
     eph_dram_addr_t d;
     eph_burst_addr_t host_line;
-    bit reading = 1;
     int made = 0;
     int late = 0;
 
     set_watchdog(600_000);
+    lc_reading = 1;
     cfg_policy.idle_pd = 16'd0;
     cfg_policy.idle_sr = 16'd0;
     sc_write_range(base + 1, Lines, 16, 32);
@@ -461,7 +464,7 @@
     wait_cycles(60);
 
     fork
-      while (reading) begin
+      while (lc_reading) begin
         eph_axi_txn t;
         ecc_read(host_line, t, 5000);
         wait_cycles(24);
@@ -494,7 +497,7 @@
     wait_cycles(2);
     u_streams.single_next[0] = 1;
     cap_wait_state(3'(CapDone), 20_000);
-    reading = 0;
+    lc_reading = 0;
     wait fork;
     cap_quiesce(400);
     sc_stop();
