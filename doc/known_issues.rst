@@ -31,14 +31,17 @@ Failing tests and missed targets
        the half-hour aim for the whole of CI. No run has been timed to the
        end on this revision.
    * - ECC tests failing in two-state simulation
-     - fill_host_reads runs past its 400,000-cycle watchdog, which has
-       not been analysed. ecc_final_half_upload failed because its wrapped
-       captures asked for more post-trigger records than the ECC build's
-       arm limit allows; the test now asks for at most 30 on its 16-burst
-       buffer but has not run since. scrub_drop_capture had not finished
-       when this revision was committed. The three stay in
-       ``dv/tests/known_failing.txt``. Every other test of both lists
-       passed on a clean clone of this revision (``make test``).
+     - None is left. fill_host_reads and scrub_drop_capture ran past their
+       cycle watchdogs (400,000 and 600,000) only in the two-state
+       simulator, and passed unchanged in the four-state one. Each stopped
+       its forked host readers with a flag local to the test's task, which
+       the two-state simulator hands to a forked process as a copy, so the
+       readers never stopped and ``wait fork`` never returned. The flags
+       are now at file scope. ecc_final_half_upload passes with at most 30
+       post-trigger records on its 16-burst buffer. The three passed on
+       seed 1 and have left ``dv/tests/known_failing.txt``, and every
+       other test of the ECC list passed with them. The 32-bit list was not
+       rerun, because neither change reaches its build.
 
 Weaknesses found
 ----------------
@@ -183,6 +186,14 @@ Weaknesses found
        simulation assertion checks this. The fill's room compare is
        registered, so it stops one write queue entry earlier than the
        architecture's rule.
+   * - fill held by waiting host reads
+     - The fill's insert gate compares the write queue level with
+       ``wm_read``, which the registers hold at zero. The fill therefore
+       inserts only in cycles in which no unblocked host read waits. Host
+       reads keep their bound, but a host that always has a read waiting
+       holds the fill back for as long, and no bound on a fill's length is
+       specified. ``tb_eph_fill`` drives ``wm_read`` at 20, so it does not
+       test the gate as the block sees it.
    * - read-modify-write reads behind host reads
      - A read-modify-write's read waits in ``eph_rmw_track`` until the read
        queue takes it. Host reads inserted every cycle can keep it waiting,

@@ -57,6 +57,12 @@ Assertions run from time zero. Each module's assertions are disabled until a
 clock edge has seen its reset asserted, because the random start can break
 them before that.
 
+A flag that a test changes after starting processes with ``fork ...
+join_none``, and that those processes read, is declared at file scope, not in
+the test's task. The two-state simulator hands such a task variable to the
+forked process as a copy, so a stop flag cleared by the task is never seen
+and the test waits in ``wait fork`` until its watchdog.
+
 Tests
 -----
 
@@ -599,14 +605,13 @@ while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of
 the ECC build are in their own files of ``dv/tests/ecc``.
 
-On a clean clone of this revision every test of the ECC list passed
-except fill_host_reads (cycle watchdog) and ecc_final_half_upload (ARM
-refused for a post count above the arm limit, since corrected in the test),
-and scrub_drop_capture had not finished. Those three are listed in
-``dv/tests/known_failing.txt``. ecc_zero_loss had no loss and a latency
-maximum of 982 cycles, utilization measured 100.0% and hit_conflict_latency,
-ecc_utilization and ecc_hit_conflict passed (``make test-ecc``). The cover points of
-the ECC build are listed under Cover points.
+Every test of the ECC list passed on this revision, in a build of the ECC
+testbench without coverage, run by ``dv/run_tests.sh`` as ``make test-ecc``
+runs it. ecc_zero_loss had no loss and a latency maximum of 982 cycles,
+utilization and ecc_utilization measured 100.0%, and fill_host_reads took
+242 cycles at most to a first R beat during the fill. No coverage was
+collected from this run. The cover points of the ECC build are listed under
+Cover points.
 
 Unit testbenches
 ----------------
