@@ -67,8 +67,12 @@ package eph_ecc_ref_pkg;
 
   localparam ref_ecc_columns_t RefEccColumns = ecc_ref_columns();
 
+  // The simulator keeps the functions below out of line. Inlined into every read of the device
+  // model, their unrolled loops made the testbench's C++ several times larger.
+
   // check bits before the stored constant
   function automatic logic [7:0] ecc_ref_check(input logic [RefEccDataBits-1:0] data);
+    /* verilator no_inline_task */
     logic [7:0] check = '0;
     for (int j = 0; j < RefEccDataBits; j++) if (data[j]) check ^= RefEccColumns[j];
     return check;
@@ -76,19 +80,23 @@ package eph_ecc_ref_pkg;
 
   function automatic logic [RefEccBeatBits-1:0] ecc_ref_encode(
       input logic [RefEccDataBits-1:0] data);
+    /* verilator no_inline_task */
     return {ecc_ref_check(data) ^ RefEccStoredXor, data};
   endfunction
 
   function automatic logic [RefEccBeatBits-1:0] ecc_ref_poison(
       input logic [RefEccDataBits-1:0] data);
+    /* verilator no_inline_task */
     return ecc_ref_encode(data) ^ {RefEccPoison, RefEccDataBits'(0)};
   endfunction
 
   function automatic logic [7:0] ecc_ref_syndrome(input logic [RefEccBeatBits-1:0] beat);
+    /* verilator no_inline_task */
     return beat[RefEccDataBits+:8] ^ RefEccStoredXor ^ ecc_ref_check(beat[RefEccDataBits-1:0]);
   endfunction
 
   function automatic ref_ecc_result_t ecc_ref_decode(input logic [RefEccBeatBits-1:0] beat);
+    /* verilator no_inline_task */
     ref_ecc_result_t result;
     result.syndrome = ecc_ref_syndrome(beat);
     result.data = beat[RefEccDataBits-1:0];
@@ -117,6 +125,7 @@ package eph_ecc_ref_pkg;
   // whole lines, beat i of a stored line at bits [40i +: 40]
   function automatic logic [RefEccStoredBits-1:0] ecc_ref_encode_line(
       input logic [LineBits-1:0] data);
+    /* verilator no_inline_task */
     logic [RefEccStoredBits-1:0] line;
     for (int i = 0; i < RefEccBeats; i++)
     line[RefEccBeatBits*i+:RefEccBeatBits] = ecc_ref_encode(data[RefEccDataBits*i+:RefEccDataBits]);
@@ -125,6 +134,7 @@ package eph_ecc_ref_pkg;
 
   function automatic logic [LineBits-1:0] ecc_ref_line_data(
       input logic [RefEccStoredBits-1:0] line);
+    /* verilator no_inline_task */
     logic [LineBits-1:0] data;
     for (int i = 0; i < RefEccBeats; i++)
     data[RefEccDataBits*i+:RefEccDataBits] = line[RefEccBeatBits*i+:RefEccDataBits];

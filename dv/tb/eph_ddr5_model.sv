@@ -185,6 +185,7 @@ module eph_ddr5_model
 
   // untouched lines read back a pattern unique to the location
   function automatic logic [LineBits-1:0] initial_line(input longint location);
+    /* verilator no_inline_task */
     logic [LineBits-1:0] line;
     for (int w = 0; w < LineBits / 32; w++)
       line[32*w+:32] = 32'hd5a0_0000 ^ 32'(location * 16 + w) ^ (32'(w) << 27);
@@ -193,6 +194,7 @@ module eph_ddr5_model
 
   function automatic logic [BeatBits-1:0] make_beat(input logic [RefEccDataBits-1:0] data,
                                                     input logic [RefEccCheckBits-1:0] check);
+    /* verilator no_inline_task */
     return BeatBits'({check, data});
   endfunction
 
@@ -216,6 +218,7 @@ module eph_ddr5_model
   endfunction
 
   function automatic longint stuck_key(input longint location, input int beat);
+    /* verilator no_inline_task */
     return location * RefEccBeats + longint'(beat);
   endfunction
 

@@ -63,6 +63,7 @@ package eph_tb_pkg;
 
   // map of a 64-byte burst address to DRAM coordinates
   function automatic eph_dram_addr_t map_burst(input eph_burst_addr_t b, input eph_hash_t hash);
+    /* verilator no_inline_task */
     eph_dram_addr_t d;
     d.bg = b[2:0];
     d.col = b[8:3];
