@@ -5,8 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 # top-level test runs at once
 SIM_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
-# compile jobs of the top-level testbench builds, at most one per 4 GB of memory, since a file of
-# the testbench's C++ takes up to 4 GB to compile
+# compile jobs of a one-test build, at most one per 4 GB of memory
 SIM_BUILD_JOBS ?= $(shell awk -v jobs=$(JOBS) '/^MemTotal/ { n = int($$2 / 4000000); n = n < 1 ? 1 : n; print n < jobs ? n : jobs }' /proc/meminfo)
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -25,24 +24,42 @@ VLT_WAIVERS := rtl/lint/waivers.vlt
 COV_WAIVERS := dv/coverage.vlt
 COV_POINT_WAIVERS := dv/coverage_waivers.txt
 COVFLAGS := --coverage-line --coverage-user
+# The life passes are left out because they took over half of the front end's time on the testbench
+# and removed about 1% of its C++. Every output file is compiled on its own, so that the compile
+# jobs are as many as make gives.
+VFLAGS := -Wall -Wno-fatal --timing --assert -O2 -fno-life -fno-life-post --x-assign unique --x-initial unique \
+          --x-initial-edge --timescale 1ps/1ps --output-split 20000 --output-split-cfuncs 20000 --output-groups 0
 # the C++ is built without optimisation: the testbench's generated functions take many minutes at -O1
-VFLAGS := -Wall -Wno-fatal --timing --assert -O2 --x-assign unique --x-initial unique --x-initial-edge \
-          --timescale 1ps/1ps --output-split 20000 --output-split-cfuncs 20000 \
-          -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --build-jobs $(SIM_BUILD_JOBS)
+SIM_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+SIM_RTL_OPT ?= -O1
 
 .PHONY: all check lint test elab model formal synth pnr mutants coverage clean test-unit test-top test-one sim-one sim-build test-long \
   sim-build-ecc test-ecc
 
 all: check
 
-check: lint sim-build-both test elab coverage formal mutants
+# The steps of check run side by side on JOBS job slots, and the output of each is printed when it
+# ends. The testbench compiles take their jobs from these slots, so the first steps to start are the
+# long builds.
+check:
+	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target check-steps
 
-# both top-level builds side by side, sharing the compile jobs, so that their single-threaded front ends
-# overlap
+.PHONY: check-steps
+check-steps: $(BUILD)/sim/Veph_tb $(BUILD)/sim_ecc/Veph_tb mutants test coverage formal lint elab
+
+# Under check the unit testbenches build after the top-level ones, because each of their builds runs
+# JOBS compile jobs of its own outside the job slots.
+ifneq ($(filter check-steps,$(MAKECMDGOALS)),)
+$(shell sed -n 's/^\(unit-[a-z-]*\):.*/\1/p' dv/unit/unit.mk): | $(BUILD)/sim/Veph_tb $(BUILD)/sim_ecc/Veph_tb
+endif
+
+# a make run under -j lends its job slots to the sub-makes below, and any other run gives them JOBS
+SUB_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+# both top-level builds side by side, so that their single-threaded front ends overlap
 .PHONY: sim-build-both
 sim-build-both:
-	$(MAKE) -j2 SIM_BUILD_JOBS=$$(( $(SIM_BUILD_JOBS) > 1 ? ($(SIM_BUILD_JOBS) + 1) / 2 : 1 )) $(BUILD)/sim/Veph_tb \
-	  $(BUILD)/sim_ecc/Veph_tb
+	$(MAKE) $(SUB_JOBS) $(BUILD)/sim/Veph_tb $(BUILD)/sim_ecc/Veph_tb
 
 # lint: every shipped build and the ECC codec, both linters
 lint:
@@ -63,19 +80,33 @@ lint:
 # top-level testbench, one build for each option of the block
 SIM_DEPS := $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') $(wildcard dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh) \
   $(DV_F) $(COV_WAIVERS)
-SIM_BUILD = mkdir -p $(1); \
-  $(VERILATOR) --binary $(VFLAGS) $(COVFLAGS) $(VLT_WAIVERS) $(COV_WAIVERS) -f $(2) -f $(DV_F) --top-module eph_tb \
-    -Mdir $(1)/obj -o ../Veph_tb > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }
+
+# The front end and the C++ compile are separate steps, so that the compile runs as a sub-make on the
+# job slots of the calling make. The largest files are compiled first, since the build ends with
+# whichever of them started last. The model's evaluation, which every simulated cycle runs, is
+# compiled at SIM_RTL_OPT (dv/sim_rtl_opt.mk).
+SIM_VERILATE = mkdir -p $(1); rm -rf $(1)/obj; \
+  $(VERILATOR) --cc --exe --main --verilate-jobs 4 $(VFLAGS) $(3) $(VLT_WAIVERS) $(COV_WAIVERS) -f $(2) -f $(DV_F) \
+    --top-module eph_tb -Mdir $(1)/obj -o ../Veph_tb > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }
+SIM_COMPILE = cd $(1)/obj && $(MAKE) --no-print-directory $(SUB_JOBS) -f Veph_tb.mk -f $(CURDIR)/dv/sim_rtl_opt.mk \
+    $(SIM_OPT) SIM_RTL_OPT=$(SIM_RTL_OPT) $$(ls -S *.cpp | sed 's/\.cpp$$/.o/') ../Veph_tb >> ../build.log 2>&1 \
+    || { tail -40 ../build.log; exit 1; }
 
 sim-build: $(BUILD)/sim/Veph_tb
 
-$(BUILD)/sim/Veph_tb: $(SIM_DEPS)
-	$(call SIM_BUILD,$(BUILD)/sim,$(RTL_F))
+$(BUILD)/sim/obj/Veph_tb.mk: $(SIM_DEPS)
+	$(call SIM_VERILATE,$(BUILD)/sim,$(RTL_F),$(COVFLAGS))
+
+$(BUILD)/sim/Veph_tb: $(BUILD)/sim/obj/Veph_tb.mk
+	$(call SIM_COMPILE,$(BUILD)/sim)
 
 sim-build-ecc: $(BUILD)/sim_ecc/Veph_tb
 
-$(BUILD)/sim_ecc/Veph_tb: $(SIM_DEPS) $(RTL_ECC_F)
-	$(call SIM_BUILD,$(BUILD)/sim_ecc,$(RTL_ECC_F))
+$(BUILD)/sim_ecc/obj/Veph_tb.mk: $(SIM_DEPS) $(RTL_ECC_F)
+	$(call SIM_VERILATE,$(BUILD)/sim_ecc,$(RTL_ECC_F),$(COVFLAGS))
+
+$(BUILD)/sim_ecc/Veph_tb: $(BUILD)/sim_ecc/obj/Veph_tb.mk
+	$(call SIM_COMPILE,$(BUILD)/sim_ecc)
 
 # every run writes its coverage data; coverage counts only the runs in passed.txt
 test-top: $(BUILD)/sim/Veph_tb
@@ -96,8 +127,8 @@ ONE_LIST ?= dv/tests/ci_tests.txt
 sim-one:
 	test -n "$(TEST)"
 	mkdir -p $(BUILD)/one
-	$(VERILATOR) --binary $(VFLAGS) $(VLT_WAIVERS) -f $(ONE_RTL_F) -f $(DV_F) --top-module eph_tb \
-	  -GOnlyTest='"$(TEST)"' -Mdir $(BUILD)/one/obj -o ../Veph_one > $(BUILD)/one/build.log 2>&1 \
+	$(VERILATOR) --binary $(VFLAGS) -MAKEFLAGS "$(SIM_OPT)" --build-jobs $(SIM_BUILD_JOBS) $(VLT_WAIVERS) \
+	  -f $(ONE_RTL_F) -f $(DV_F) --top-module eph_tb -GOnlyTest='"$(TEST)"' -Mdir $(BUILD)/one/obj -o ../Veph_one > $(BUILD)/one/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/one/build.log; exit 1; }
 
 # ONE_SIM may name another build, and RUN_ARGS adds plusargs to the run
