@@ -531,8 +531,11 @@ def unit_folder(name):
 
 
 def build_carrying(copy_root, bench, jobs, timeout):
-    make = ["make", "-s", "-C", copy_root, f"BUILD={copy_root}/build", f"JOBS={jobs}"]
-    if bench.startswith("unit:"):
+    # The unit testbenches build side by side, each running its own compile jobs, so each gets a
+    # quarter of the cores. The top-level builds take theirs from the calling make's job slots.
+    unit = bench.startswith("unit:")
+    make = ["make", "-s", "-C", copy_root, f"BUILD={copy_root}/build", f"JOBS={max(1, jobs // 4) if unit else jobs}"]
+    if unit:
         target = ["unit-" + bench.split(":")[1]]
     else:
         target = ["sim-build-ecc" if bench == "ecc" else "sim-build", "COVFLAGS="]
@@ -650,10 +653,9 @@ def run(build, only, timeout, jobs, parallel, units, separate):
         def submit(action, *arguments, tag):
             pending[pool.submit(action, *arguments)] = tag
 
-        for row in shared:
-            submit(row_elaborates, row, base, os.path.join(build, "elaborate", row["id"]), located[row["id"]],
-                   tag=("elaborated", row))
-        for bench in sorted({testbench(row["test"]) for row in shared}):
+        # the builds and proofs go first, since the pool starts its work in order and they take longest
+        benches = {testbench(row["test"]) for row in shared}
+        for bench in sorted(benches, key=lambda bench: (bench.startswith("unit:"), bench)):
             submit(build_carrying, carry, bench, jobs, 3 * timeout, tag=("built", bench))
         # a proof's reference takes the row's settings, once for each distinct text of them
         first = {}
@@ -666,6 +668,9 @@ def run(build, only, timeout, jobs, parallel, units, separate):
             key = f"{test}+{number}" if text else test
             submit(run_copy, "reference-" + re.sub(r"\W", "-", key), None, test, build, max(1, jobs // parallel),
                    timeout, revision, number if text else None, tag=("own reference", key))
+        for row in shared:
+            submit(row_elaborates, row, base, os.path.join(build, "elaborate", row["id"]), located[row["id"]],
+                   tag=("elaborated", row))
 
         elaborated = {}
         built = {}
