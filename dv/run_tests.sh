@@ -30,13 +30,22 @@ run_one() {
   printf '%-28s seed %-4s %4ss  %s\n' "$name" "$seed" "$elapsed" "$result"
 }
 
+# Known failures start first, because they tend to run until the cycle watchdog stops them and so
+# are the longest runs of the list.
 runs=()
+entries=()
 while read -r name seed cycles; do
   [[ -z "$name" || "$name" == \#* ]] && continue
+  runs+=("$name.$seed")
+  if grep -qx "$name" "$known" 2> /dev/null; then entries=("$name $seed $cycles" "${entries[@]}")
+  else entries+=("$name $seed $cycles"); fi
+done < "$list"
+
+for entry in "${entries[@]}"; do
+  read -r name seed cycles <<< "$entry"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
   run_one "$name" "$seed" "${cycles:-}" "$@" &
-  runs+=("$name.$seed")
-done < "$list"
+done
 wait
 
 # a run without a result did not finish
