@@ -39,18 +39,24 @@ SIM_RTL_OPT ?= -O1
 all: check
 
 # The steps of check run side by side on JOBS job slots, and the output of each is printed when it
-# ends. The testbench compiles take their jobs from these slots, so the first steps to start are the
-# long builds.
+# ends. The two top-level builds come first and take most of the slots for their compile jobs, while
+# lint, elab and formal use the cores that their front ends leave idle.
 check:
 	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target check-steps
 
-.PHONY: check-steps
-check-steps: $(BUILD)/sim/Veph_tb $(BUILD)/sim_ecc/Veph_tb mutants test coverage formal lint elab
+TOP_BUILDS := $(BUILD)/sim/Veph_tb $(BUILD)/sim_ecc/Veph_tb
+UNIT_BUILDS := $(shell sed -n 's/^\(unit-[a-z-]*\):.*/\1/p' dv/unit/unit.mk)
+UNIT_CHAIN = $(if $(word 2,$(1)),$(eval $(word 2,$(1)): | $(word 1,$(1)))$(call UNIT_CHAIN,$(wordlist 2,$(words $(1)),$(1))))
 
-# Under check the unit testbenches build after the top-level ones, because each of their builds runs
-# JOBS compile jobs of its own outside the job slots.
+.PHONY: check-steps
+check-steps: $(TOP_BUILDS) lint elab formal test coverage mutants
+
+# Under check the unit testbenches and the mutant run wait for the top-level builds, which the long ECC
+# tests wait for. The unit testbenches then build one at a time, because each build runs JOBS compile
+# jobs of its own outside the job slots.
 ifneq ($(filter check-steps,$(MAKECMDGOALS)),)
-$(shell sed -n 's/^\(unit-[a-z-]*\):.*/\1/p' dv/unit/unit.mk): | $(BUILD)/sim/Veph_tb $(BUILD)/sim_ecc/Veph_tb
+mutants $(firstword $(UNIT_BUILDS)): | $(TOP_BUILDS)
+$(call UNIT_CHAIN,$(UNIT_BUILDS))
 endif
 
 # a make run under -j lends its job slots to the sub-makes below, and any other run gives them JOBS
@@ -172,9 +178,10 @@ test-long: $(BUILD)/sim/Veph_tb
 	RUN_JOBS=$(SIM_JOBS) dv/run_tests.sh $(BUILD)/sim/Veph_tb dv/tests/long_tests.txt /dev/null $(BUILD)/long \
 	  '+verilator+coverage+file+$(BUILD)/long/%r.dat'
 
-# every active row, on one copy that carries them all
+# every active row, on one copy that carries them all, niced so that the top-level tests under check
+# keep their cores
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	nice -n 10 $(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
