@@ -24,12 +24,15 @@ Failing tests and missed targets
        uses a 155-record burst for the single-marker case and checks each
        marker of a longer burst.
    * - CI time
-     - ``make check`` now builds the top-level testbench twice, and the ECC
-       build's C++ holds a few very large files, which take over ten
-       minutes each to compile. On a clean clone, on a machine shared with
-       other jobs, lint and the two builds took about half an hour, against
-       the half-hour aim for the whole of CI. No run has been timed to the
-       end on this revision.
+     - ``make check`` builds the top-level testbench twice, and the mutant
+       run builds two more copies of it. The two known failures of the ECC
+       list run until their cycle watchdogs stop them (853 s and 1,141 s in
+       the last step-by-step timing, before the model's evaluation was
+       compiled at -O1), so ``test-ecc`` ends no sooner than the longer of
+       them after the ECC build. On a clean clone with ``JOBS=3``, on a
+       machine shared with other jobs, the two testbenches were built 15.1
+       and 17.9 minutes into ``make check``. No run at the CI's eight jobs
+       has been timed, so the half-hour aim is neither shown met nor missed.
    * - ECC tests failing in two-state simulation
      - fill_host_reads runs past its 400,000-cycle watchdog, which has
        not been analysed. ecc_final_half_upload failed because its wrapped

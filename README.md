@@ -72,18 +72,23 @@ a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
 `make check` runs the checks of every landing: `lint` and `elab` on both builds, `test` (unit
 testbenches, then the top-level tests on a build of each option with line, branch and cover point
 coverage: `test-top` runs `dv/tests/ci_tests.txt` on the 32-bit build and `test-ecc` runs
-`dv/tests/ecc_tests.txt` on the ECC build), `coverage` (both builds merged),
-`formal` and `mutants` (every row of the mutant table, on one copy of the RTL that carries all rows
-and selects one at run time). CI calls it through `.ci/run`. On this revision no run of it has been timed to the end: on a
-clean clone with an empty HOME, on an 8-core machine shared with other jobs, lint and the two
-testbench builds alone took about half an hour, so the half-hour aim is missed
-(`doc/known_issues.rst`). Other targets are `formal-deep` (the deeper proofs),
-`test-long` (zero_loss on seeds 2 to 10), `model`, `synth`, `pnr`, `equiv`, `gate` and
-`test-4state`. The whole design is past 40,000 cells, so `make pnr` lays it out unit by unit
-(`eph_ingress`, `eph_merger`, `eph_trace_buffer`, `eph_axi_port`, `eph_write_queue`,
-`eph_read_queue`, `eph_scheduler`, `eph_refresh`, `eph_power`, `eph_init_seq`, `eph_data_path`,
-`eph_regs`, and `eph_scrub` and `eph_fill` on the ECC build) from the one `syn/config.mk` and
-`syn/eph_dmc.sdc`. `ECC=1` runs `synth`, `pnr`, `equiv` and `gate` on the ECC build.
+`dv/tests/ecc_tests.txt` on the ECC build), `coverage` (both builds merged), `formal` and `mutants`
+(every row of the mutant table, on one copy of the RTL that carries all rows and selects one at run
+time). CI calls it through `.ci/run`. The steps run side by side under one `make -j` of `JOBS` job
+slots (all cores by default), and the output of each is printed when it ends. The two top-level
+builds start first and compile their C++ on those slots, the model's evaluation at -O1 and the test
+code at -O0. The unit testbenches, one at a time, and the mutant run, niced, start once both are
+built. The ECC build's front end now takes about a minute instead of ten. On a clean clone with
+`JOBS=3`, on an 8-core machine shared with other jobs (load average 6 to 10), the 32-bit and ECC
+testbenches were built 15.1 and 17.9 minutes into `make check`. No run of the whole of it at the
+CI's eight jobs has been timed, so whether CI meets its half-hour aim is open
+(`doc/known_issues.rst`). Other targets are `formal-deep` (the deeper proofs), `test-long`
+(zero_loss on seeds 2 to 10), `model`, `synth`, `pnr`, `equiv`, `gate` and `test-4state`. The whole
+design is past 40,000 cells, so `make pnr` lays it out unit by unit (`eph_ingress`, `eph_merger`,
+`eph_trace_buffer`, `eph_axi_port`, `eph_write_queue`, `eph_read_queue`, `eph_scheduler`,
+`eph_refresh`, `eph_power`, `eph_init_seq`, `eph_data_path`, `eph_regs`, and `eph_scrub` and
+`eph_fill` on the ECC build) from the one `syn/config.mk` and `syn/eph_dmc.sdc`. `ECC=1` runs
+`synth`, `pnr`, `equiv` and `gate` on the ECC build.
 
 ## Measured results
 
