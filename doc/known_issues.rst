@@ -25,14 +25,16 @@ Failing tests and missed targets
        marker of a longer burst.
    * - CI time
      - ``make check`` builds the top-level testbench twice, and the mutant
-       run builds two more copies of it. The two known failures of the ECC
-       list run until their cycle watchdogs stop them (853 s and 1,141 s in
-       the last step-by-step timing, before the model's evaluation was
-       compiled at -O1), so ``test-ecc`` ends no sooner than the longer of
-       them after the ECC build. On a clean clone with ``JOBS=3``, on a
-       machine shared with other jobs, the two testbenches were built 15.1
-       and 17.9 minutes into ``make check``. No run at the CI's eight jobs
-       has been timed, so the half-hour aim is neither shown met nor missed.
+       run builds a third copy of it and the unit testbenches again. In one
+       run on a clean clone with ``JOBS=3``, on a machine shared with other
+       jobs, the two testbenches were built 15.1 and 17.9 minutes in and
+       the run ended after 34.3 minutes. No run at the CI's eight jobs has
+       been timed, so the half-hour aim is neither shown met nor missed.
+   * - ``make check`` fails at coverage
+     - The cover point bin ``cg_scrub.dropped_by.capture_write`` is reached
+       only by scrub_drop_capture, a known failure whose coverage is not
+       counted, and it has no waiver. ``make coverage``, and with it
+       ``make check``, fails on this revision until that test passes.
    * - ECC tests failing in two-state simulation
      - fill_host_reads runs past its 400,000-cycle watchdog, which has
        not been analysed. ecc_final_half_upload failed because its wrapped

@@ -78,17 +78,19 @@ time). CI calls it through `.ci/run`. The steps run side by side under one `make
 slots (all cores by default), and the output of each is printed when it ends. The two top-level
 builds start first and compile their C++ on those slots, the model's evaluation at -O1 and the test
 code at -O0. The unit testbenches, one at a time, and the mutant run, niced, start once both are
-built. The ECC build's front end now takes about a minute instead of ten. On a clean clone with
-`JOBS=3`, on an 8-core machine shared with other jobs (load average 6 to 10), the 32-bit and ECC
-testbenches were built 15.1 and 17.9 minutes into `make check`. No run of the whole of it at the
-CI's eight jobs has been timed, so whether CI meets its half-hour aim is open
-(`doc/known_issues.rst`). Other targets are `formal-deep` (the deeper proofs), `test-long`
-(zero_loss on seeds 2 to 10), `model`, `synth`, `pnr`, `equiv`, `gate` and `test-4state`. The whole
-design is past 40,000 cells, so `make pnr` lays it out unit by unit (`eph_ingress`, `eph_merger`,
-`eph_trace_buffer`, `eph_axi_port`, `eph_write_queue`, `eph_read_queue`, `eph_scheduler`,
-`eph_refresh`, `eph_power`, `eph_init_seq`, `eph_data_path`, `eph_regs`, and `eph_scrub` and
-`eph_fill` on the ECC build) from the one `syn/config.mk` and `syn/eph_dmc.sdc`. `ECC=1` runs
-`synth`, `pnr`, `equiv` and `gate` on the ECC build.
+built. In one run on a clean clone with `JOBS=3`, on an 8-core machine that other jobs kept at a
+load average of 6 to 10, formal took 163 s, the 32-bit and ECC testbenches were built 15.1 and 17.9
+minutes in, `test-top` took 3.3 minutes and `test-ecc` 4.3, the mutant run 15.9, and the run ended
+after 34.3 minutes. `coverage` failed in that run on a bin that only a known failure reaches, so
+make started no further step and only the first two unit testbenches were built. No run at the CI's
+eight jobs has been timed, so whether CI meets its half-hour aim is open (`doc/known_issues.rst`).
+Other targets are `formal-deep` (the deeper proofs), `test-long` (zero_loss on seeds 2 to 10),
+`model`, `synth`, `pnr`, `equiv`, `gate` and `test-4state`. The whole design is past 40,000 cells,
+so `make pnr` lays it out unit by unit (`eph_ingress`, `eph_merger`, `eph_trace_buffer`,
+`eph_axi_port`, `eph_write_queue`, `eph_read_queue`, `eph_scheduler`, `eph_refresh`, `eph_power`,
+`eph_init_seq`, `eph_data_path`, `eph_regs`, and `eph_scrub` and `eph_fill` on the ECC build) from
+the one `syn/config.mk` and `syn/eph_dmc.sdc`. `ECC=1` runs `synth`, `pnr`, `equiv` and `gate` on
+the ECC build.
 
 ## Measured results
 
