@@ -29,7 +29,7 @@ COVFLAGS := --coverage-line --coverage-user
 # jobs are as many as make gives.
 VFLAGS := -Wall -Wno-fatal --timing --assert -O2 -fno-life -fno-life-post --x-assign unique --x-initial unique \
           --x-initial-edge --timescale 1ps/1ps --output-split 20000 --output-split-cfuncs 20000 --output-groups 0
-# the C++ is built without optimisation: the testbench's generated functions take many minutes at -O1
+# the test code is compiled without optimisation, since its coroutines took many minutes each at -O1
 SIM_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 SIM_RTL_OPT ?= -O1
 
@@ -51,7 +51,7 @@ UNIT_CHAIN = $(if $(word 2,$(1)),$(eval $(word 2,$(1)): | $(word 1,$(1)))$(call 
 .PHONY: check-steps
 check-steps: $(TOP_BUILDS) lint elab formal test coverage mutants
 
-# Under check the unit testbenches and the mutant run wait for the top-level builds, which the long ECC
+# Under check the unit testbenches and the mutant run wait for the top-level builds, which the top-level
 # tests wait for. The unit testbenches then build one at a time, because each build runs JOBS compile
 # jobs of its own outside the job slots.
 ifneq ($(filter check-steps,$(MAKECMDGOALS)),)

@@ -1,7 +1,5 @@
-# read beside the simulator's own makefile in a testbench's object folder
-
-# the model's evaluation, compiled at SIM_RTL_OPT; the test code of the coroutines and the slow
-# (run-once) files stay at the level of the rest
+# the model's evaluation at SIM_RTL_OPT, while the coroutines of the test code and the run-once files
+# stay at -O0
 RTL_OBJS := $(shell ls *.cpp | grep -v __Slow | xargs grep -L VlCoroutine | sed 's/\.cpp$$/.o/')
 
 # A header precompiled at -O0 is refused at any other level, so these files get one of their own.
