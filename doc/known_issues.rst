@@ -24,12 +24,17 @@ Failing tests and missed targets
        uses a 155-record burst for the single-marker case and checks each
        marker of a longer burst.
    * - CI time
-     - ``make check`` now builds the top-level testbench twice, and the ECC
-       build's C++ holds a few very large files, which take over ten
-       minutes each to compile. On a clean clone, on a machine shared with
-       other jobs, lint and the two builds took about half an hour, against
-       the half-hour aim for the whole of CI. No run has been timed to the
-       end on this revision.
+     - ``make check`` builds the top-level testbench twice, and the mutant
+       run builds a third copy of it and the unit testbenches again. In one
+       run on a clean clone with ``JOBS=3``, on a machine shared with other
+       jobs, the two testbenches were built 15.1 and 17.9 minutes in and
+       the run ended after 34.3 minutes. No run at the CI's eight jobs has
+       been timed, so the half-hour aim is neither shown met nor missed.
+   * - ``make check`` fails at coverage
+     - The cover point bin ``cg_scrub.dropped_by.capture_write`` is reached
+       only by scrub_drop_capture, a known failure whose coverage is not
+       counted, and it has no waiver. ``make coverage``, and with it
+       ``make check``, fails on this revision until that test passes.
    * - ECC tests failing in two-state simulation
      - None is left. fill_host_reads and scrub_drop_capture ran past their
        cycle watchdogs (400,000 and 600,000) only in the two-state
