@@ -285,12 +285,9 @@ Checks not run in CI
        read queue and scrub unit were not laid out again, because their RTL
        has not changed since their layouts and their netlists have the same
        cells and slack as then. ``make equiv`` proved every unit of both
-       builds equal to its RTL. ``eph_dmc`` was not proved on the final RTL
-       of either build. With a memory budget of 6 GB, the share of the
-       machine that the run had, two runs of the 32-bit proof ended with no
-       answer, and the ECC build's proof was not started. It was last
-       proved before the last fill, injection, batch and power-down
-       changes, and needs a run with more memory. ``make gate`` passed on
+       builds equal to its RTL, and ``eph_dmc`` of both builds equal once it
+       ran without a memory budget (two runs limited to 6 GB had ended with
+       no answer). ``make gate`` passed on
        both builds, scrub_correct and fill_zero of the ECC build among its
        tests, and ``make test-4state`` passed its sixteen tests, which run on
        the 32-bit build only. The gate-level reset check and the tests on
