@@ -222,6 +222,25 @@ module eph_tb #(
   assign probe_mode = eph_sched_pkg::ModeWrite;
 `endif
 
+`ifdef EPH_ECC_BUILD
+  // read queue entries in use and the write queue's read-modify-write inserts, by the names the cover
+  // binds use. The netlist has none of them, so a test that needs them fails there.
+  localparam int RqEntries = eph_rq_entries(CFG);
+  logic [RqEntries-1:0] probe_rq_held;
+  eph_burst_addr_t [RqEntries-1:0] probe_rq_burst;
+  logic probe_rmw_insert;
+
+`ifndef EPH_GATE_NETLIST
+  assign probe_rq_held = u_dut.rq_pending | u_dut.rq_blocked;
+  assign probe_rq_burst = u_dut.rq_burst;
+  assign probe_rmw_insert = u_dut.u_write_queue.g_merge.take_rmw;
+`else
+  assign probe_rq_held = '0;
+  assign probe_rq_burst = '0;
+  assign probe_rmw_insert = 1'b0;
+`endif
+`endif
+
   eph_phy_model #(
       .Ecc(Ecc)
   ) u_phy (
