@@ -38,7 +38,9 @@ Failing tests and missed targets
        buffer but has not run since. scrub_drop_capture had not finished
        when this revision was committed. The three stay in
        ``dv/tests/known_failing.txt``. Every other test of both lists
-       passed on a clean clone of this revision (``make test``).
+       passed on a clean clone of the previous revision (``make test``).
+       ecc_rmw_read_wait, added since, has passed only in the four-state
+       simulator and has not run in Verilator.
 
 Weaknesses found
 ----------------
@@ -185,14 +187,28 @@ Weaknesses found
        architecture's rule.
    * - read-modify-write reads behind host reads
      - A read-modify-write's read waits in ``eph_rmw_track`` until the read
-       queue takes it. Host reads inserted every cycle can keep it waiting,
-       so its wait is bounded only by the host read queue's depth. No test
-       measures that wait.
+       queue takes it, and host reads take the insert port first, so its
+       wait is bounded only by the host read queue's depth. In
+       ecc_rmw_read_wait the longest wait was 33 cycles, behind 32 host
+       read inserts, which is the bound of ``rq_depth`` (32) reached
+       exactly. The test has run only in the four-state simulator.
+   * - partial chunks held behind waiting reads
+     - While two read-modify-write reads wait for the read queue's insert
+       port, a third partial chunk is not taken by the write queue until
+       the second read has entered, and its B and the AXI writes behind it
+       wait with it (35 cycles from its AW in ecc_rmw_read_wait). The
+       interface document names only a fifth partial chunk, and a host
+       chunk to a line whose read-modify-write waits, as held at insert.
+       That test runs no capture, so it does not show whether capture
+       writes keep their inserts during such a hold.
    * - ECC zero-loss margin and upsets
-     - ecc_zero_loss keeps every read within 1,024 cycles with a maximum of
-       982 on seed 1, against 860 on the 32-bit build, and no further seed
-       of the ECC build has run. Its upsets are transient inversions on the
-       way out of the device, so the scrub finds none of them in DRAM.
+     - ecc_zero_loss keeps every read within 1,024 cycles on seeds 1 to 10,
+       with a maximum of 982 on seed 1 and 924 on seed 10, against 860 on
+       the 32-bit build. Its upsets are transient inversions on the way out
+       of the device, so the scrub finds none of them in DRAM.
+       ecc_zero_loss_stored stores single-bit flips in buffer lines ahead
+       of the scrub under the same load, and the scrub corrected and wrote
+       back all 31 of them, but only in the four-state simulator.
    * - ECC cases without a test
      - No test clears a log in the cycle of a read with an error (E10),
        queues five partial writes under capture with a scrub write-back
@@ -251,6 +267,9 @@ Checks not run in CI
        with two bank groups of two banks.
    * - zero_loss on seeds 2 to 10
      - ``make test-long``, about four minutes a seed.
+   * - ecc_zero_loss on seeds 2 to 10, ecc_zero_loss_stored
+     - ``make test-long-ecc`` runs ``dv/tests/ecc_long_tests.txt``, 6 to
+       15 minutes a run.
    * - four-state simulation, gate level, layout, equivalence, synthesis
      - Release targets (``make test-4state``, ``make gate``, ``make pnr``,
        ``make equiv``, ``make synth``), run by hand, each on one build at a

@@ -580,6 +580,21 @@ then compare DRAM codeword by codeword.
      - utilization and hit_conflict_latency with scrubbing at its reset
        interval and upsets in the read data, ECC_CORRECTED equal to the
        upsets
+   * - ecc_rmw_read_wait
+     - 32 rounds of 48 host reads issued one AR a cycle, with one partial
+       write (16 rounds) or ``rmw_max`` partial writes (16 rounds) started
+       0 to 45 cycles after the first AR: each read-modify-write read's wait
+       from its write's insert to its own read queue insert, and the host
+       read inserts within it, which must be at most ``rq_depth`` (32).
+       Every host read's data and response, every merged line codeword by
+       codeword and read back, the counters. At least one read must wait
+       behind a host read
+   * - ecc_zero_loss_stored
+     - ecc_zero_loss with a single-bit flip stored in a buffer line that
+       capture has written, four lines ahead of the scrub, at every fourth
+       scrub line from 20,000 to 150,000 cycles: every flipped line read
+       again and stored clean at the end, ECC_CORRECTED equal to the upsets
+       plus the flips, and the checks of ecc_zero_loss
 
 reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that
@@ -607,6 +622,195 @@ and scrub_drop_capture had not finished. Those three are listed in
 maximum of 982 cycles, utilization measured 100.0% and hit_conflict_latency,
 ecc_utilization and ecc_hit_conflict passed (``make test-ecc``). The cover points of
 the ECC build are listed under Cover points.
+
+ecc_rmw_read_wait and ecc_zero_loss_stored were added after that run. Both
+passed in the four-state simulator on the ECC build's RTL, from unknown
+registers on seed 1. Neither has run in Verilator, because no build slot
+was free for the ECC testbench before this revision was committed.
+
+ecc_rmw_read_wait takes the read queue's entries in use from
+``rq_pending`` and ``rq_blocked`` of ``eph_dmc``, their lines from
+``rq_burst``, and the write queue's read-modify-write inserts from
+``u_write_queue.g_merge.take_rmw``. These are the names that the cover
+binds use, not the architecture's observed signals, so a rename stops the
+build. The netlist has none of them, and the test fails there. Entries
+``rq_depth`` to ``rq_depth + rmw_max - 1`` hold the read-modify-write reads.
+An insert is a cycle in which an entry becomes used or changes its line.
+
+ECC long runs
+~~~~~~~~~~~~~
+
+``dv/tests/ecc_long_tests.txt`` holds ecc_zero_loss on seeds 2 to 10, with
+the load, scrub settings, upset rate and update schedule of seed 1, and
+ecc_zero_loss_stored on seed 1. ``make test-long-ecc`` runs it outside
+``make check``, because a run takes 6 to 15 minutes on a shared machine.
+
+Seeds 2 to 10 ran with ``dv/run_tests.sh`` on that list, two at a time, on
+the ECC testbench built from the revision before the two new tests, whose
+RTL and ecc_zero_loss are those of this one. Every seed passed with no
+record lost, the merge order exact, the buffer image and every read's data
+as the model gives them, ECC_CORRECTED equal to the upsets and
+ECC_UNCORRECTABLE zero. The scrub reached lines 0xBD to 0xC2 with no pass
+completed. The terms are those of the slowest read, as the test prints
+them.
+
+.. list-table:: ecc_zero_loss, seeds 2 to 10, 200,000 cycles
+   :header-rows: 1
+   :widths: 8 12 12 10 10 10 10 10 10 8
+
+   * - Seed
+     - Latency maximum
+     - Wait to admission
+     - Refresh
+     - Prep
+     - Read (in Write)
+     - Update
+     - Return order
+     - RD to data
+     - Upsets
+   * - 2
+     - 798
+     - 0
+     - 100
+     - 2
+     - 546 (523)
+     - 130
+     - 0
+     - 20
+     - 132
+   * - 3
+     - 862
+     - 192
+     - 118
+     - 2
+     - 458 (395)
+     - 72
+     - 0
+     - 20
+     - 109
+   * - 4
+     - 864
+     - 0
+     - 99
+     - 2
+     - 680 (650)
+     - 63
+     - 0
+     - 20
+     - 115
+   * - 5
+     - 811
+     - 776
+     - 0
+     - 2
+     - 14 (0)
+     - 0
+     - 0
+     - 19
+     - 126
+   * - 6
+     - 906
+     - 163
+     - 119
+     - 50
+     - 501 (466)
+     - 53
+     - 0
+     - 20
+     - 130
+   * - 7
+     - 734
+     - 518
+     - 0
+     - 2
+     - 50 (0)
+     - 144
+     - 0
+     - 20
+     - 126
+   * - 8
+     - 696
+     - 512
+     - 0
+     - 2
+     - 18 (0)
+     - 144
+     - 0
+     - 20
+     - 135
+   * - 9
+     - 768
+     - 471
+     - 99
+     - 16
+     - 18 (0)
+     - 144
+     - 0
+     - 20
+     - 137
+   * - 10
+     - 924
+     - 10
+     - 117
+     - 20
+     - 757 (727)
+     - 0
+     - 0
+     - 20
+     - 139
+
+Seed 1 gave 982 cycles in ``make test-ecc``. Over the ten slowest reads of
+seeds 2 to 10 the largest terms were 776 cycles of wait to admission, 218
+of refresh, 65 of Prep, 757 of Read, 144 of update, 846 of return order and
+20 of RD to data. Wait, refresh, Prep and Read exceed the rows of the
+32-bit budget (705, 138, 64 and 101), as they do on the 32-bit build, for
+the reasons that the known issues give there (batch bits through write
+phases, and two REFsb for a young read). Every total stayed within 1,024
+cycles, and the largest, 924, is below the ECC build's worst case of 956.
+
+ecc_zero_loss_stored ran only in the four-state simulator, on seed 1. It
+stored 31 flips in lines 0x18 to 0x90, and the scrub wrote every one of
+those lines back clean. ECC_CORRECTED read 166, the 135 upsets and the 31
+flips, ECC_UNCORRECTABLE 0, no record was lost, the order was exact and
+the latency maximum was 825 cycles.
+
+Read-modify-write reads behind host reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wait is measured from the cycle the write queue takes a partial chunk
+to the cycle its read enters its reserved read queue entry. With no host
+read at the insert port it is 3 cycles. Host reads take the port first, so
+a read that meets a stream of host reads waits until the host reads stop,
+and they stop once 32 are in flight, because the AXI port and the return
+buffer hold 32. The bound is ``rq_depth`` (32) host read inserts ahead of
+the read.
+
+.. list-table:: ecc_rmw_read_wait, seed 1, four-state simulator
+   :header-rows: 1
+   :widths: 22 16 20 22 20
+
+   * - Partial writes a round
+     - Rounds
+     - Longest wait, cycles
+     - Host read inserts in it
+     - Longest AW to write insert
+   * - 1
+     - 16
+     - 33
+     - 32
+     - 3
+   * - 4 (``rmw_max``)
+     - 16
+     - 33
+     - 32
+     - 35
+
+The longest wait came with the partial write started together with the
+first AR, and it shrank by 3 cycles for every 3 cycles of offset. 37 of
+the 80 reads waited behind at least one host read. With four partial
+writes, the third and fourth chunks were taken by the write queue only after
+the second read had entered the read queue, up to 35 cycles after their AW,
+and their B waited with them. Their own reads then waited 3 or 4 cycles.
 
 Unit testbenches
 ----------------
