@@ -208,7 +208,8 @@ Weaknesses found
        of the device, so the scrub finds none of them in DRAM.
        ecc_zero_loss_stored stores single-bit flips in buffer lines ahead
        of the scrub under the same load, and the scrub corrected and wrote
-       back all 31 of them, but only in the four-state simulator.
+       back every one of them on seeds 1 to 3, but only in the four-state
+       simulator.
    * - ECC cases without a test
      - No test clears a log in the cycle of a read with an error (E10),
        queues five partial writes under capture with a scrub write-back

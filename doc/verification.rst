@@ -763,16 +763,23 @@ Seed 1 gave 982 cycles in ``make test-ecc``. Over the ten slowest reads of
 seeds 2 to 10 the largest terms were 776 cycles of wait to admission, 218
 of refresh, 65 of Prep, 757 of Read, 144 of update, 846 of return order and
 20 of RD to data. Wait, refresh, Prep and Read exceed the rows of the
-32-bit budget (705, 138, 64 and 101), as they do on the 32-bit build, for
-the reasons that the known issues give there (batch bits through write
-phases, and two REFsb for a young read). Every total stayed within 1,024
-cycles, and the largest, 924, is below the ECC build's worst case of 956.
+32-bit budget (705, 138, 64 and 101), as they do on the 32-bit build,
+where the known issues name batch bits through write phases and two REFsb
+for a young read. These reads were not analysed one by one. Every total
+stayed within 1,024 cycles, and the largest, 924, is below the ECC build's
+worst case of 956.
+
+ecc_zero_loss also ran on seeds 1 to 10 in the four-state simulator, whose
+random draws differ from Verilator's, so its loads are other samples of the
+same load. Every seed passed, with latency maxima of 962, 914, 853, 710,
+867, 803, 824, 733, 967 and 771 cycles.
 
 ecc_zero_loss_stored ran only in the four-state simulator, on seed 1. It
 stored 31 flips in lines 0x18 to 0x90, and the scrub wrote every one of
 those lines back clean. ECC_CORRECTED read 166, the 135 upsets and the 31
 flips, ECC_UNCORRECTABLE 0, no record was lost, the order was exact and
-the latency maximum was 825 cycles.
+the latency maximum was 825 cycles. Seeds 2 and 3 also passed, with 31
+and 30 flips all written back and latency maxima of 894 and 762 cycles.
 
 Read-modify-write reads behind host reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
