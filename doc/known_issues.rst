@@ -39,8 +39,9 @@ Failing tests and missed targets
        when this revision was committed. The three stay in
        ``dv/tests/known_failing.txt``. Every other test of both lists
        passed on a clean clone of the previous revision (``make test``).
-       ecc_rmw_read_wait, added since, has passed only in the four-state
-       simulator and has not run in Verilator.
+       ecc_rmw_read_wait and ecc_zero_loss_stored, added since, passed in
+       Verilator and in the four-state simulator, but the rest of the ECC
+       list was not rerun with them.
 
 Weaknesses found
 ----------------
@@ -191,7 +192,7 @@ Weaknesses found
        wait is bounded only by the host read queue's depth. In
        ecc_rmw_read_wait the longest wait was 33 cycles, behind 32 host
        read inserts, which is the bound of ``rq_depth`` (32) reached
-       exactly. The test has run only in the four-state simulator.
+       exactly.
    * - partial chunks held behind waiting reads
      - While two read-modify-write reads wait for the read queue's insert
        port, a third partial chunk is not taken by the write queue until
@@ -208,8 +209,7 @@ Weaknesses found
        of the device, so the scrub finds none of them in DRAM.
        ecc_zero_loss_stored stores single-bit flips in buffer lines ahead
        of the scrub under the same load, and the scrub corrected and wrote
-       back every one of them on seeds 1 to 3, but only in the four-state
-       simulator.
+       back every one of them (30 on seed 1).
    * - ECC cases without a test
      - No test clears a log in the cycle of a read with an error (E10),
        queues five partial writes under capture with a scrub write-back

@@ -625,8 +625,9 @@ the ECC build are listed under Cover points.
 
 ecc_rmw_read_wait and ecc_zero_loss_stored were added after that run. Both
 passed in the four-state simulator on the ECC build's RTL, from unknown
-registers on seed 1. Neither has run in Verilator, because no build slot
-was free for the ECC testbench before this revision was committed.
+registers on seed 1. Both also passed in Verilator, beside
+ecc_rmw_outcomes and ecc_rmw_max, but the rest of the ECC list was not
+rerun.
 
 ecc_rmw_read_wait takes the read queue's entries in use from
 ``rq_pending`` and ``rq_blocked`` of ``eph_dmc``, their lines from
@@ -774,12 +775,13 @@ random draws differ from Verilator's, so its loads are other samples of the
 same load. Every seed passed, with latency maxima of 962, 914, 853, 710,
 867, 803, 824, 733, 967 and 771 cycles.
 
-ecc_zero_loss_stored ran only in the four-state simulator, on seed 1. It
-stored 31 flips in lines 0x18 to 0x90, and the scrub wrote every one of
-those lines back clean. ECC_CORRECTED read 166, the 135 upsets and the 31
-flips, ECC_UNCORRECTABLE 0, no record was lost, the order was exact and
-the latency maximum was 825 cycles. Seeds 2 and 3 also passed, with 31
-and 30 flips all written back and latency maxima of 894 and 762 cycles.
+ecc_zero_loss_stored passed on seed 1 in Verilator. It stored 30 flips in
+lines 0x18 to 0x8C, and the scrub wrote every one of those lines back
+clean. ECC_CORRECTED read 144, the 114 upsets and the 30 flips,
+ECC_UNCORRECTABLE 0, no record was lost, the order was exact and the
+latency maximum was 809 cycles. In the four-state simulator seeds 1 to 3
+passed, with 31, 31 and 30 flips all written back and latency maxima of
+825, 894 and 762 cycles.
 
 Read-modify-write reads behind host reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -792,7 +794,7 @@ and they stop once 32 are in flight, because the AXI port and the return
 buffer hold 32. The bound is ``rq_depth`` (32) host read inserts ahead of
 the read.
 
-.. list-table:: ecc_rmw_read_wait, seed 1, four-state simulator
+.. list-table:: ecc_rmw_read_wait, seed 1, four-state simulator and Verilator
    :header-rows: 1
    :widths: 22 16 20 22 20
 
