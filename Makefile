@@ -34,7 +34,7 @@ SIM_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 SIM_RTL_OPT ?= -O1
 
 .PHONY: all check lint test elab model formal synth pnr mutants coverage clean test-unit test-top test-one sim-one sim-build test-long \
-  sim-build-ecc test-ecc
+  sim-build-ecc test-ecc test-long-ecc
 
 all: check
 
@@ -177,6 +177,11 @@ coverage: test-top test-ecc
 test-long: $(BUILD)/sim/Veph_tb
 	RUN_JOBS=$(SIM_JOBS) dv/run_tests.sh $(BUILD)/sim/Veph_tb dv/tests/long_tests.txt /dev/null $(BUILD)/long \
 	  '+verilator+coverage+file+$(BUILD)/long/%r.dat'
+
+# ECC zero-loss runs on further seeds and the stored-flip run, outside make check for their run time
+test-long-ecc: $(BUILD)/sim_ecc/Veph_tb
+	RUN_JOBS=$(SIM_JOBS) dv/run_tests.sh $(BUILD)/sim_ecc/Veph_tb dv/tests/ecc_long_tests.txt /dev/null $(BUILD)/long_ecc \
+	  '+verilator+coverage+file+$(BUILD)/long_ecc/%r.dat'
 
 # every active row, on one copy that carries them all, niced so that the top-level tests under check
 # keep their cores
