@@ -56,7 +56,7 @@ UNITS = {
     "rmw_track": (["rtl/eph_rmw_track.sv"], "ecc:ecc_rmw_outcomes"),
     "read_ecc_event": (["rtl/eph_read_ecc_event.sv"], "ecc:ecc_host_corrected"),
     "ecc_regs": (["rtl/eph_ecc_regs.sv"], "ecc:ecc_registers"),
-    "ecc_codec": (["rtl/eph_ecc_encode.sv", "rtl/eph_ecc_decode.sv"], "unit:ecc"),
+    "ecc_codec": (["rtl/eph_ecc_encode.sv", "rtl/eph_ecc_decode.sv", "rtl/eph_ecc_pkg.sv"], "unit:ecc"),
     "sched_batch": (["rtl/eph_sched_batch.sv"], "unit:scheduler-ecc"),
 }
 
