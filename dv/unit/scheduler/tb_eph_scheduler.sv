@@ -1894,6 +1894,7 @@ module tb_eph_scheduler;
     test_mode_release();
     test_refresh_in_flight();
     test_admit_room();
+    test_admit_floor();
     test_short_phase();
     test_chain_limit();
     test_cut_read();

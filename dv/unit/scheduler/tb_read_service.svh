@@ -68,6 +68,51 @@
     end
   endtask
 
+  // Stop floor in cycles by the deepest chain of eligible reads: 54, 78 or 102 in a bank with a
+  // pending write hit on its open row, 21, 45 or 69 elsewhere. A phase's cost is in bursts of
+  // three cycles, rounded up.
+  function automatic int floor_bursts(int capture_chain, int other_chain);
+    int capture_floor[4] = '{0, 54, 78, 102};
+    int other_floor[4] = '{0, 21, 45, 69};
+    int floor_cycles;
+    floor_cycles = capture_floor[capture_chain] > other_floor[other_chain] ?
+        capture_floor[capture_chain] : other_floor[other_chain];
+    return (floor_cycles + 2) / 3;
+  endfunction
+
+  // Bank 0 is left open on row 3 with its writes pending, so its reads to other rows are
+  // capture's, and bank 5 holds no write. The room is set one burst short of the floor and then
+  // exactly at it.
+  task automatic test_admit_floor();
+    int cases[5][2] = '{'{1, 0}, '{2, 0}, '{3, 0}, '{0, 3}, '{1, 3}};
+    foreach (cases[k]) begin
+      int cost;
+      cost = floor_bursts(cases[k][0], cases[k][1]);
+      for (int extra = 0; extra < 2; extra++) begin
+        int writes;
+        int fit;
+        int id;
+        writes = int'(policy.wm_high) - eph_sched_pkg::RoomReserve - (cost - 1 + extra);
+        restart($sformatf("admission floor with chains of %0d and %0d reads, room %0d",
+                          cases[k][0], cases[k][1], cost - 1 + extra));
+        enter_write();
+        hold = 1'b1;
+        step(2);
+        for (int i = 0; i < writes; i++) push(1, 0, 3, i % 64, id);
+        for (int i = 0; i < cases[k][0]; i++) push(0, 0, 9 + i, i, id);
+        for (int i = 0; i < cases[k][1]; i++) push(0, 5, 9 + i, i, id);
+        step(8);
+        fit = expected_fit(writes, cost);
+        if (int'(dut.u_admit.read_fit) != fit)
+          $fatal(1, "floor: fit %0d with chains of %0d and %0d reads at %0d writes, expected %0d",
+                 dut.u_admit.read_fit, cases[k][0], cases[k][1], writes, fit);
+        $display("  floor %0d bursts, fit %0d", cost, fit);
+        hold = 1'b0;
+        drain(4000, "floor");
+      end
+    end
+  endtask
+
   // A room that covers only part of the waiting reads takes the oldest of them.
   task automatic test_short_phase();
     int fit;
