@@ -18,7 +18,7 @@ gold-nomatch batch_rows_open
 gate-nomatch batch_rows_open
 
 [collect eph_sched_batch]
-group batch batch_any batch_all_hit
+group batch*
 
 [strategy sby]
 use sby
