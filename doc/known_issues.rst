@@ -168,15 +168,20 @@ Weaknesses found
        configuration only. That the 32-bit build holds no instance of the
        unit is read from ``eph_dmc``, and no proof checks it.
    * - ECC mutant rows
-     - The eight rows drawn over the ECC build's new units (54 to 61) fell
-       seven in ``eph_scrub`` and ``eph_fill`` and one in a branch of the
-       scrub unit that no build elaborates (with 58 and 59), so
-       ``eph_merge_buffer``, ``eph_rmw_track``, ``eph_read_ecc_event``,
-       ``eph_ecc_regs``, the codec and ``eph_sched_batch`` have no row. Rows
-       up to 61 were drawn from a random source that repeated the seed's
-       text, which made shuf take neighbouring lines. No row names a
-       top-level test of the ECC build, so that path of ``make mutants`` has
-       not run.
+     - Rows 62 to 73 give the merge buffer, the read-modify-write tracker,
+       the read path's ECC events, the ECC registers, the codec and the
+       batch unit two rows each. ``mutants.py run --only 62 63 65 70 71 72
+       73 --jobs 3`` took 694 s. Rows 62, 63, 72 and 73 were killed, row 65
+       was proved equivalent, and row 70 survived until the scheduler
+       testbench checked the admission floor (killed in 686 s alone). Rows
+       64 and 66 to 69 name top-level tests of the ECC build, because no
+       unit testbench holds their units, and they have not run. ``make
+       mutants`` now builds that testbench from the carrying copy, which
+       adds 10 to 20 minutes to ``make check``. Row 71's proof has not
+       finished on the unchanged file, so its settings are unchecked and
+       ``make mutants`` fails if it cannot prove the row. Rows up to 61 were
+       drawn from a random source that repeated the seed's text, which made
+       shuf take neighbouring lines.
    * - fill writes found by tag
      - The fill counts its own writes out of the DFI by write tag 1, so
        every other write that is not capture's must carry tag 0. Only a
