@@ -85,6 +85,7 @@ after 34.3 minutes. `coverage` failed in that run on a bin that only a known fai
 make started no further step and only the first two unit testbenches were built. No run at the CI's
 eight jobs has been timed, so whether CI meets its half-hour aim is open (`doc/known_issues.rst`).
 Other targets are `formal-deep` (the deeper proofs), `test-long` (zero_loss on seeds 2 to 10),
+`test-long-ecc` (ecc_zero_loss on seeds 2 to 10 and ecc_zero_loss_stored on the ECC build),
 `model`, `synth`, `pnr`, `equiv`, `gate` and `test-4state`. The whole design is past 40,000 cells,
 so `make pnr` lays it out unit by unit (`eph_ingress`, `eph_merger`, `eph_trace_buffer`,
 `eph_axi_port`, `eph_write_queue`, `eph_read_queue`, `eph_scheduler`, `eph_refresh`, `eph_power`,
@@ -105,7 +106,7 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 | PHY update requested during the REFsb of capture's index, skew 512, reads waiting | no loss, reads within 1,024 cycles | no loss, 681 cycles (update_on_capture_refresh) | `make test` |
 | Directed read-service cases (a REFsb meeting a read or a batch, a near-full write queue, updates after a full phase and in Prep, a phase cut by capture pressure) | no loss, reads within 1,024 cycles | all pass, 397 to 885 cycles | `make test` |
 | Data-bus utilization on capture alone, 100,000 DRAM clocks, refresh included | at least 85% | 100.0% (utilization) | `make test` |
-| ECC build: the zero-loss load for 200,000 cycles with scrubbing at its reset interval and one upset in 1% of RDs | zero loss, exact order, reads within 1,024 cycles | no loss, order exact, latency maximum 982 cycles, 124 upsets all corrected (ecc_zero_loss, seed 1) | `make test-ecc` |
+| ECC build: the zero-loss load for 200,000 cycles with scrubbing at its reset interval and one upset in 1% of RDs | zero loss, exact order, reads within 1,024 cycles | no loss, order exact, latency maximum 982 cycles, 124 upsets all corrected (ecc_zero_loss, seed 1); no loss and order exact on seeds 2 to 10 with maxima 798, 862, 864, 811, 906, 734, 696, 768 and 924 cycles | `make test-ecc` (seed 1), `make test-long-ecc` (seeds 2 to 10) |
 | ECC build: utilization, hit and conflict | at least 85%; 40 and 118 DRAM clocks | 100.0% (utilization); hit_conflict_latency passes | `make test-ecc` |
 | Isolated read hit, RD slot to first read enable | 40 DRAM clocks | 40 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
