@@ -7,6 +7,7 @@
 `include "ecc/fill_cases.svh"
 `include "ecc/ecc_reset_cases.svh"
 `include "ecc/line_cases.svh"
+`include "ecc/review_cases.svh"
 
   `EPH_TEST(ecc_registers)
   `EPH_TEST(ecc_host_corrected)
@@ -51,3 +52,8 @@
   `EPH_TEST(reset_mid_scrub_writeback)
   `EPH_TEST(ecc_utilization)
   `EPH_TEST(ecc_hit_conflict)
+  `EPH_TEST(ecc_scrub_host_bank)
+  `EPH_TEST(ecc_scrub_capture_index)
+  `EPH_TEST(ecc_log_order)
+  `EPH_TEST(ecc_rmw_capture_scrub)
+  `EPH_TEST(ecc_power_bounds)
