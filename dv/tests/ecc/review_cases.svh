@@ -11,6 +11,7 @@
   bit rv_irq_prev = 0;
   longint rv_clear_edge = -1;
   longint rv_status_edge = -1;
+  longint rv_info_edge = -1;
   longint rv_irq_rise = -1;
   longint rv_irq_fall = -1;
   longint rv_valid_cycles[$];
@@ -19,6 +20,7 @@
     if (rv_watch) begin
       if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == RegEccLogClear) rv_clear_edge = cycle;
       if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == RegIrqStatus) rv_status_edge = cycle;
+      if (apb_psel && apb_penable && apb_pready && !apb_pwrite && apb_paddr == RegEccUeInfo) rv_info_edge = cycle;
       if (irq && !rv_irq_prev) rv_irq_rise = cycle;
       if (!irq && rv_irq_prev) rv_irq_fall = cycle;
       for (int p = 0; p < DfiPhases; p++) if (dut_rddata_valid[p]) rv_valid_cycles.push_back(cycle);
@@ -351,12 +353,66 @@
     cap_wait_state(3'(CapDone), 20_000);
   endtask
 
+  // A read of ECC_UE_INFO returns the log from before its access edge, so reads swept across a host
+  // read's decode show the cycle in which the log takes the codeword, counted from the first read data.
+  task automatic rv_take_cycle(input int trials, output longint offset);
+    longint seen_min = -1;
+    longint clear_max = -1;
+    longint irq_offset = -1;
+    ecc_log_t entry;
+    eph_axi_txn t;
+
+    for (int trial = 0; trial < trials; trial++) begin
+      eph_burst_addr_t target = ecc_line(trial, 1, 1350);
+      int commands;
+      int index;
+      logic [31:0] info;
+
+      ecc_plant(target, random_line());
+      ecc_flip(target, 0, 3, 17);
+      ecc_clear_logs();
+      u_apb.write_ok(RegIrqStatus, IrqEccUncorrectable);
+      wait_cycles(2);
+      rv_irq_rise = -1;
+      rv_valid_cycles.delete();
+      commands = u_phy.u_device.log.size();
+      t = u_axi.new_read(ecc_id(), byte_of(target), 1);
+      u_axi.start_read(t);
+      rv_wait_rd(commands, target, 2000, index);
+      wait_cycles(trial);
+      u_apb.read_ok(RegEccUeInfo, info);
+      wait_done(t);
+      wait_cycles(20);
+      if (rv_valid_cycles.size() == 0) begin
+        ecc_expect(0, $sformatf("take trial %0d: no read data seen", trial));
+        continue;
+      end
+      if (info[31]) begin
+        if (seen_min < 0 || rv_info_edge - 1 - rv_valid_cycles[0] < seen_min) seen_min = rv_info_edge - 1 - rv_valid_cycles[0];
+      end else if (rv_info_edge - rv_valid_cycles[0] > clear_max) clear_max = rv_info_edge - rv_valid_cycles[0];
+      if (rv_irq_rise >= 0) begin
+        if (irq_offset < 0) irq_offset = rv_irq_rise - 1 - rv_valid_cycles[0];
+        ecc_expect(rv_irq_rise - 1 - rv_valid_cycles[0] == irq_offset,
+                   $sformatf("take trial %0d: IRQ_STATUS set %0d cycles after the first read data, %0d before", trial,
+                             rv_irq_rise - 1 - rv_valid_cycles[0], irq_offset));
+      end
+    end
+    offset = seen_min;
+    $display("%s: the log holds the codeword from %0d cycles after the first read data on, reads before showed it empty up to %0d, IRQ_STATUS set at %0d",
+             test_name, seen_min, clear_max, irq_offset);
+    ecc_expect(seen_min >= 0 && clear_max == seen_min,
+               $sformatf("log reads do not bracket the take: empty up to %0d, taken from %0d", clear_max, seen_min));
+    ecc_expect(irq_offset == seen_min,
+               $sformatf("IRQ_STATUS.ECC_UNCORRECTABLE set %0d cycles after the first read data, the log takes at %0d",
+                         irq_offset, seen_min));
+  endtask
+
   // E10, first case: one uncorrectable read per trial, with the log clear swept across its decode
   task automatic rv_clear_sweep();
     localparam int Trials = 28;
     eph_burst_addr_t filler = ecc_line(0, 3, 1400);
     logic [7:0] target_syndrome = sc_syndrome(3) ^ sc_syndrome(17);
-    longint offset = -1;
+    longint offset;
     longint empty_clears[$];
     int same_cycle = 0;
     int taken = 0;
@@ -364,10 +420,11 @@
     ecc_counts_t start;
     eph_axi_txn t;
 
-    ecc_plant(filler, random_line());
-    ecc_flip(filler, 5, 2, 9);
     u_apb.write_ok(RegIrqEnable, IrqEccUncorrectable);
     rv_watch = 1;
+    rv_take_cycle(Trials, offset);
+    ecc_plant(filler, random_line());
+    ecc_flip(filler, 5, 2, 9);
     ecc_read(filler, t);
 
     for (int trial = 0; trial < Trials; trial++) begin
@@ -408,32 +465,30 @@
       ecc_expect_steps(start, 0, 1, 0, 0, $sformatf("trial %0d", trial));
 
       ecc_read_log(1, entry);
+      if (rv_valid_cycles.size() == 0) begin
+        ecc_expect(0, $sformatf("trial %0d: no read data seen", trial));
+        continue;
+      end
       if (entry.info[31]) begin
-        longint decode = rv_irq_rise - 1;
         taken++;
         ecc_expect_log(1, target, 0, target_syndrome, EccSourceHost, 0, $sformatf("trial %0d", trial));
         ecc_expect(rv_irq_rise >= 0, $sformatf("trial %0d: log taken without the interrupt", trial));
-        ecc_expect(rv_clear_edge <= decode,
-                   $sformatf("trial %0d: log taken in cycle %0d, cleared later in %0d", trial, decode, rv_clear_edge));
-        if (rv_valid_cycles.size() > 0) begin
-          if (offset < 0) offset = decode - rv_valid_cycles[0];
-          ecc_expect(decode - rv_valid_cycles[0] == offset,
-                     $sformatf("trial %0d: decode %0d cycles after the first read data, %0d before", trial,
-                               decode - rv_valid_cycles[0], offset));
-        end
-        if (rv_clear_edge == decode) same_cycle++;
+        ecc_expect(rv_clear_edge - rv_valid_cycles[0] <= offset,
+                   $sformatf("trial %0d: log cleared %0d cycles after the first read data, later than the take at %0d",
+                             trial, rv_clear_edge - rv_valid_cycles[0], offset));
+        if (rv_clear_edge - rv_valid_cycles[0] == offset) same_cycle++;
       end else begin
         ecc_expect(rv_irq_rise < 0, $sformatf("trial %0d: interrupt raised, log empty", trial));
-        if (rv_valid_cycles.size() > 0) empty_clears.push_back(rv_clear_edge - rv_valid_cycles[0]);
+        empty_clears.push_back(rv_clear_edge - rv_valid_cycles[0]);
       end
     end
 
     // a log cleared after the decode stays empty; one cleared in the decode cycle takes the codeword
     foreach (empty_clears[i])
       ecc_expect(offset >= 0 && empty_clears[i] > offset,
-                 $sformatf("log cleared %0d cycles after the first read data stayed empty, decode is at %0d",
+                 $sformatf("log cleared %0d cycles after the first read data stayed empty, the take is at %0d",
                            empty_clears[i], offset));
-    $display("%s: log clear sweep, %0d of %0d trials taken, %0d with the clear in the decode cycle, decode %0d cycles after the first read data",
+    $display("%s: log clear sweep, %0d of %0d trials taken, %0d with the clear in the take cycle, %0d cycles after the first read data",
              test_name, taken, Trials, same_cycle, offset);
     ecc_expect(same_cycle > 0, "no trial cleared the log in its decode cycle");
     ecc_expect(empty_clears.size() > 0, "no trial cleared the log after its decode cycle");
@@ -579,7 +634,8 @@
   task automatic test_ecc_rmw_capture_scrub();
     localparam int Partials = 5;
     localparam int HostReads = 8;
-    eph_burst_addr_t base = burst_of(0, 1, RvScrubRow, 0, cfg_hash);
+    // capture writes bank index 1 when the host starts, and index 3 is free of its rows
+    eph_burst_addr_t base = burst_of(0, 3, RvScrubRow, 0, cfg_hash);
     eph_burst_addr_t scrubbed = base;
     eph_burst_addr_t partial[Partials];
     eph_burst_addr_t behind = burst_of(6, 3, 3300, 20, cfg_hash);
