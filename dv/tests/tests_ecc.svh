@@ -53,6 +53,7 @@
   `EPH_TEST(ecc_utilization)
   `EPH_TEST(ecc_hit_conflict)
   `EPH_TEST(ecc_scrub_host_bank)
+  `EPH_TEST(ecc_scrub_host_bank_dense)
   `EPH_TEST(ecc_scrub_capture_index)
   `EPH_TEST(ecc_log_order)
   `EPH_TEST(ecc_rmw_capture_scrub)

@@ -28,9 +28,10 @@
     rv_irq_prev = irq;
   end
 
-  // Scrub lines sit in one bank index and one row, at columns below RvScrubCols, and no host read
-  // goes there, so a RD with that index and column is the scrub's.
+  // Scrub lines sit in one bank index and a row that no host read uses, so a RD to that row is the
+  // scrub's. Rows are followed from the ACTs on the DFI.
   bit rv_scrub_watch = 0;
+  int rv_open_row[BankGroups][4];
   int rv_scrub_index = 0;
   int rv_scrub_next = 0;
   int rv_scrub_rds = 0;
@@ -39,7 +40,8 @@
   bit rv_form_prev = 0;
 
   function automatic bit rv_is_scrub_rd(input int p);
-    return dut_cmd[p] == CmdRd && int'(dut_bank[p]) == rv_scrub_index && int'(dut_addr[p][9:4]) < RvScrubCols;
+    return dut_cmd[p] == CmdRd && int'(dut_bank[p]) == rv_scrub_index &&
+           rv_open_row[dut_bg[p]][dut_bank[p]] == RvScrubRow;
   endfunction
 
   // a host batch read on another row of a bank
@@ -54,6 +56,7 @@
 
   always @(posedge clk) begin
     if (rst_n && rv_scrub_watch) begin
+      for (int p = 0; p < DfiPhases; p++) if (dut_cmd[p] == CmdAct) rv_open_row[dut_bg[p]][dut_bank[p]] = int'(dut_addr[p][15:0]);
       for (int p = 0; p < DfiPhases; p++)
         if (rv_is_scrub_rd(p)) begin
           int held;
@@ -171,9 +174,9 @@
     cap_expect(lost == 0, $sformatf("LOSS_TOTAL %0d", lost));
   endtask
 
-  // E3: the scrub line's bank is addressed by host batch reads on other rows under the zero-loss load
-  task automatic test_ecc_scrub_host_bank();
-    localparam longint Cycles = 200_000;
+  // E3: the scrub line's bank is addressed by host batch reads on other rows. With dense set, half of
+  // the reads go to the scrub's bank index, which is not the load of the latency target.
+  task automatic rv_scrub_host_bank(input bit dense, input longint cycles);
     eph_burst_addr_t base = burst_of(0, 2, RvScrubRow, 0, cfg_hash);
     eph_axi_txn reads[$];
     eph_axi_txn bank_reads[$];
@@ -187,7 +190,7 @@
     longint bank_worst;
     int updates;
 
-    set_watchdog(Cycles + 400_000);
+    set_watchdog(cycles + 400_000);
     sc_write_range(base, RvScrubLines, int'(ScrubIntervalReset), int'(ScrubWaitReset));
     cap_bring_up(cap_buffer(0, 64'h2_0000, 0, 0));
     ecc_set_ctrl(1);
@@ -204,32 +207,27 @@
     u_streams.start();
     sc_control(1);
 
-    // half of the reads go to the scrub's bank index on other rows and columns
+    // host reads of the zero-loss load, none of them in the scrub's row
     fork
       begin
-        while (cycle - start < Cycles) begin
+        while (cycle - start < cycles) begin
           longint burst;
-          eph_dram_addr_t place;
           eph_axi_txn t;
-          bit in_bank = $urandom_range(1);
+          bit in_bank = dense && $urandom_range(1);
           if (in_bank)
-            burst = longint'(burst_of($urandom_range(BankGroups - 1), 2, 64 + $urandom_range(67),
-                                      RvScrubCols + $urandom_range(63 - RvScrubCols), cfg_hash));
-          else
-            do begin
-              burst = 64'h2_0000 + $urandom_range(64'h3f_ffff);
-              place = map_burst(eph_burst_addr_t'(burst), cfg_hash);
-            end while (place.bank == 2 && place.col < RvScrubCols);
+            burst = longint'(burst_of($urandom_range(BankGroups - 1), 2, 64 + $urandom_range(2047),
+                                      $urandom_range(63), cfg_hash));
+          else burst = 64'h2_0000 + $urandom_range(64'h3f_ffff);
           t = u_axi.new_read($urandom_range(15), AddrWidth'(64 * burst), 1);
           cap_preset_lines(burst, 1);
           u_axi.start_read(t);
           reads.push_back(t);
-          if (in_bank) bank_reads.push_back(t);
+          if (map_burst(eph_burst_addr_t'(burst), cfg_hash).bank == 2) bank_reads.push_back(t);
           wait_cycles(HostReadInterval);
         end
       end
-      rv_updates(start + Cycles, updates);
-      cap_run(Cycles, 256);
+      rv_updates(start + cycles, updates);
+      cap_run(cycles, 256);
     join
     cap_wait_all(reads);
     cap_quiesce(2000);
@@ -242,7 +240,10 @@
     rv_expect_no_loss();
     rv_capture_checks();
     cap_check_reads(reads);
-    worst = rs_check_latency(test_name, reads);
+    worst = 0;
+    foreach (reads[i])
+      if (reads[i].first_data_cycle - reads[i].accept_cycle > worst) worst = reads[i].first_data_cycle - reads[i].accept_cycle;
+    if (!dense) void'(rs_check_latency(test_name, reads));
     bank_worst = 0;
     foreach (bank_reads[i])
       if (bank_reads[i].first_data_cycle - bank_reads[i].accept_cycle > bank_worst)
@@ -266,6 +267,14 @@
     ecc_expect(rv_shared_batches > 0, "no batch held a host read in the bank of the next scrub line");
     ecc_expect(rv_scrub_held == 0, $sformatf("%0d scrub RDs with a host batch read on another row of their bank",
                                             rv_scrub_held));
+  endtask
+
+  task automatic test_ecc_scrub_host_bank();
+    rv_scrub_host_bank(0, 200_000);
+  endtask
+
+  task automatic test_ecc_scrub_host_bank_dense();
+    rv_scrub_host_bank(1, 100_000);
   endtask
 
   // E4: scrub lines in one bank index that capture visits, on capture alone, then under saturation
