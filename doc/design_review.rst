@@ -769,8 +769,8 @@ test is listed there too.
        its bank. The latency and loss budgets now also count the scrub RD
        in the previous phase and a queued write-back: 956 cycles and a
        113-cycle merger stall.
-     - ecc_zero_loss only. No test places a scrub line in the bank of a
-       host batch read on another row.
+     - ecc_zero_loss, ecc_scrub_host_bank and ecc_scrub_host_bank_dense
+       (not passed, see known issues)
    * - E4
      - A phase made due by the scrub alone for a line in capture's bank
        index reaches the idle limit of R2 before its RD, because the PRE
@@ -783,8 +783,7 @@ test is listed there too.
        In such a phase it counts as a host batch read, so the phase ends
        after its RD. Pass times are stated for capture alone, and that the
        scrub stops while capture saturates the bus.
-     - utilization and ecc_utilization only. No test places a scrub line
-       in capture's index on capture alone.
+     - ecc_utilization, ecc_scrub_capture_index (passes)
    * - E5
      - Host writes to a line whose read-modify-write waits for its read sit
        behind it in the write queue, about 25 entries at one write every
@@ -838,7 +837,7 @@ test is listed there too.
      - The first line in RD order wins, then the lowest beat. An error in
        the cycle of ECC_LOG_CLEAR is taken by the cleared log.
        COUNTER_CLEAR clears both counters.
-     - none
+     - ecc_log_order (not passed, see known issues)
    * - E11
      - Injection armed while a write's data is being sent could hit that
        write or the next, so the test cannot predict the line.
@@ -854,7 +853,7 @@ test is listed there too.
      - low
      - Order host read, partial chunk, scrub lookup. A held AXI chunk does
        not count as waiting.
-     - none
+     - ecc_rmw_capture_scrub (not passed, see known issues)
    * - E13
      - RUN_INIT was not refused during a fill. A fill inserting a write a
        cycle keeps the write queue above ``wm_read``, so host reads during
@@ -869,4 +868,4 @@ test is listed there too.
        were not updated for the decode stage.
      - low
      - 56 and 239 cycles on the ECC build.
-     - none. The power-state read tests do not run on the ECC build.
+     - ecc_power_bounds (passes)

@@ -38,7 +38,26 @@ Failing tests and missed targets
        buffer but has not run since. scrub_drop_capture had not finished
        when this revision was committed. The three stay in
        ``dv/tests/known_failing.txt``. Every other test of both lists
-       passed on a clean clone of this revision (``make test``).
+       passed on a clean clone of this revision (``make test``), before the
+       review tests below were added.
+   * - ECC review tests
+     - In ecc_scrub_host_bank's first run, with half of the host reads in
+       the scrub range's bank index, the block's assertion
+       ``eph_sched_one_writeback`` failed in 3,552 cycles from cycle 6,240
+       on, and two reads took 1,040 and 1,026 cycles (refresh and update
+       terms 104 and 143 in the first, return order 603 in the second).
+       The assertion's failure is a fault of the block that has not been
+       analysed. The load of that run is kept as
+       ecc_scrub_host_bank_dense, without the latency check, and
+       ecc_scrub_host_bank now runs the zero-loss load itself. In
+       ecc_log_order's first run a clear in the cycle before the ``irq``
+       rise left the log empty, which is either a codeword lost in the
+       cycle of the clear or IRQ_STATUS set a cycle after the log. The test
+       now finds the log's own take cycle from register reads and checks
+       IRQ_STATUS against it. ecc_rmw_capture_scrub's first run did not
+       make its case and now places the scrub line outside capture's bank
+       index. None of the four has run in its current form, and all four
+       are in ``dv/tests/known_failing.txt``.
 
 Weaknesses found
 ----------------
@@ -194,15 +213,29 @@ Weaknesses found
        of the ECC build has run. Its upsets are transient inversions on the
        way out of the device, so the scrub finds none of them in DRAM.
    * - ECC cases without a test
-     - No test clears a log in the cycle of a read with an error (E10),
-       queues five partial writes under capture with a scrub write-back
-       waiting (E12), makes the scrub phase cases E3 and E4, or measures
-       the power-state read bounds on the ECC build (E14).
-       scrub_drop_capture makes its case only when a record becomes a
+     - The review cases E3, E4, E10, E12 and E14 have tests
+       (``dv/tests/ecc/review_cases.svh``). ecc_scrub_capture_index (E4)
+       and ecc_power_bounds (E14) passed. The tests of E3, E10 and E12
+       failed on their first run and have not run since they were changed
+       (Failing tests above). scrub_drop_capture makes its case only when a record becomes a
        capture write within about 12 cycles of the scrub read, and counts
        the rounds in which it did. The drop tests start the competing write
        after the scrub's RD, so a write between the line's start and its RD
        is not tested.
+   * - insert order of E12
+     - The order of host read, partial chunk and scrub lookup on the read
+       queue's insert port, and whether a held AXI chunk counts as waiting,
+       are not visible at the ports. ecc_rmw_capture_scrub checks only
+       their outcomes: the held chunk's B, the data, the scrub write-back
+       and no loss. A read sent with its chunk returned the old line in all
+       five cases of its first run, so the case in which the partial chunk
+       is inserted first did not occur.
+   * - scrub pass time on capture alone
+     - The architecture states 2,048 to 3,584 cycles a line on capture
+       alone at the reset values. ecc_scrub_capture_index measured 1,043
+       cycles a line on average, with 1 Prep and 115 Read phases, so most
+       lines were read in phases that did not start through P1 after
+       ``scrub_wait``. The test checks only the stated upper figure.
    * - 32-bit tests left off the ECC list
      - partial_write_order waits for the B of a second partial write to a
        line while the scheduler is held, and on the ECC build that write is

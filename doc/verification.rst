@@ -580,6 +580,54 @@ then compare DRAM codeword by codeword.
      - utilization and hit_conflict_latency with scrubbing at its reset
        interval and upsets in the read data, ECC_CORRECTED equal to the
        upsets
+   * - ecc_scrub_host_bank
+     - the zero-loss load and update schedule for 200,000 cycles with
+       scrubbing at the reset interval and wait over 64 lines of one bank
+       index, each with a correctable codeword, in a row that no host read
+       uses: no loss, exact order, the buffer image, every read's data and
+       latency within 1,024 cycles, no scrub RD while a host batch read
+       (``probe_batch``) holds another row of its bank, every scrubbed line
+       written back corrected and counted once, and at least one batch
+       with a host read in the bank of the next scrub line
+   * - ecc_scrub_host_bank_dense
+     - the same for 100,000 cycles with half of the host reads in the scrub
+       range's bank index. That is not the load of the latency target, so
+       the latency is printed and not checked
+   * - ecc_scrub_capture_index
+     - scrubbing at the reset interval and wait over 64 lines of one bank
+       index that capture passes through. On capture alone at the zero-loss
+       rate with PHY updates for 120,000 cycles: at least one line every
+       3,584 cycles, every Read phase (``probe_mode``) carries a RD, no
+       loss and the buffer image. On a saturated bus for 100,000 DRAM clocks:
+       utilization of at least 85%, no scrub RD and SCRUB_POS unchanged
+   * - ecc_log_order
+     - the cycle in which the uncorrectable log takes a host read's
+       codeword, from ECC_UE_INFO reads swept over 28 cycles, and
+       IRQ_STATUS set in that cycle. ECC_LOG_CLEAR swept the same way with
+       the log holding an older codeword: a clear up to the take cycle
+       leaves the new codeword in the log and raises ``irq``, a later one
+       leaves the log empty with no interrupt, and the sweep must hit the
+       take cycle.
+       Two-line reads with errors at the end of the first line and the
+       start of the second: the logs take the first line in RD order and
+       its lowest beat, and at least one read must put both lines into one
+       decode cycle. COUNTER_CLEAR sets SCRUB_PASSES and RMW_COUNT to zero,
+       leaves the logs, and both count again
+   * - ecc_rmw_capture_scrub
+     - under the zero-loss streams, five partial chunks each with a read of
+       its line in the same cycle, a full write behind them, eight host
+       reads beside them and a scrub line with a correctable codeword: the
+       fifth chunk and the write behind it are answered only after the
+       first read-modify-write's WR, the scrub read falls while the fifth
+       chunk is held and its write-back is the line's only WR, a read beside
+       its chunk returns the old or the merged line, every later read and
+       stored line as the model says, RMW_COUNT steps by five, ECC_CORRECTED
+       by one, no loss and the buffer image
+   * - ecc_power_bounds
+     - host reads accepted 20, 120 and 500 cycles into power-down and 40
+       and 400 cycles into self-refresh: first R beat within 56 and 239
+       cycles, one PDX or SRX each, data and counts from the model, LAT_MAX
+       equal to the slowest, and the entry counters
 
 reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that
@@ -590,6 +638,44 @@ APB writes of a LOAD_TIMING. scrub_load_timing therefore holds the scheduler
 with a PHY update while it loads, so that the line found outstanding under
 the hold is still outstanding at the command. For the first load the line's
 correctable codeword is planted only then.
+
+The review tests ran once, on a build of the worktree before their last
+changes, with the results below. The changed ecc_log_order,
+ecc_rmw_capture_scrub and ecc_scrub_host_bank, and
+ecc_scrub_host_bank_dense, have not run. The four are in
+``dv/tests/known_failing.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Result
+   * - ecc_power_bounds
+     - passed. Reads took 40 cycles out of power-down and 218 out of
+       self-refresh.
+   * - ecc_scrub_capture_index
+     - passed. 115 lines in 120,000 cycles, 1,043 cycles a line on average
+       and 3,076 at most, 1 Prep and 115 Read phases with none lacking a
+       RD, Read mode in 1.39% of the cycles, no loss. Saturated, 100.0%
+       utilization, no scrub RD and SCRUB_POS unchanged.
+   * - ecc_scrub_host_bank, with half of the host reads in the scrub's
+       bank index and the scrub's columns left out of them
+     - failed. Two reads took 1,040 and 1,026 cycles, and the block's
+       assertion ``eph_sched_one_writeback`` failed in 3,552 cycles between
+       cycles 6,240 and 74,670. In 487 batches that held a host read in
+       the bank of the next scrub line, no scrub RD met a host batch read
+       on another row of its bank. No loss, every read's data and every
+       scrubbed line correct.
+   * - ecc_log_order, taking the decode cycle from the ``irq`` rise
+     - failed. A clear one cycle before the ``irq`` rise left the log
+       empty. The two-line reads (3 with both lines in one decode cycle)
+       and the counter case passed.
+   * - ecc_rmw_capture_scrub, with the scrub line in capture's bank index
+     - failed to make its case. The scrub RD came after the first
+       read-modify-write's WR, because the line waited for capture to
+       leave its bank index. Every data, order and loss check passed, and
+       all five reads beside their chunks returned the old line.
 
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
