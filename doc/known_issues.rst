@@ -56,7 +56,7 @@ Failing tests and missed targets
        now finds the log's own take cycle from register reads and checks
        IRQ_STATUS against it. ecc_rmw_capture_scrub's first run did not
        make its case and now places the scrub line outside capture's bank
-       index. None of the four has run in its current form, and all four
+       index and starts the chunks at its scrub RD. None of the four has run in its current form, and all four
        are in ``dv/tests/known_failing.txt``.
 
 Weaknesses found

@@ -614,15 +614,16 @@ then compare DRAM codeword by codeword.
        decode cycle. COUNTER_CLEAR sets SCRUB_PASSES and RMW_COUNT to zero,
        leaves the logs, and both count again
    * - ecc_rmw_capture_scrub
-     - under the zero-loss streams, five partial chunks each with a read of
-       its line in the same cycle, a full write behind them, eight host
-       reads beside them and a scrub line with a correctable codeword: the
-       fifth chunk and the write behind it are answered only after the
-       first read-modify-write's WR, the scrub read falls while the fifth
-       chunk is held and its write-back is the line's only WR, a read beside
-       its chunk returns the old or the merged line, every later read and
-       stored line as the model says, RMW_COUNT steps by five, ECC_CORRECTED
-       by one, no loss and the buffer image
+     - under the zero-loss streams, at the scrub RD of a line with a
+       correctable codeword, five partial chunks each with a read of its
+       line in the same cycle, a full write behind them and eight host
+       reads beside them: the fifth chunk and the write behind it are
+       answered only after the first read-modify-write's WR, the
+       write-back's WR falls between the fifth chunk's AW and its B and is
+       the line's only WR, a read beside its chunk returns the old or the
+       merged line, every later read and stored line as the model says,
+       RMW_COUNT steps by five, ECC_CORRECTED by one, no loss and the
+       buffer image
    * - ecc_power_bounds
      - host reads accepted 20, 120 and 500 cycles into power-down and 40
        and 400 cycles into self-refresh: first R beat within 56 and 239

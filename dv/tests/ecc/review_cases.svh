@@ -366,7 +366,7 @@
   // read's decode show the cycle in which the log takes the codeword, counted from the first read data.
   task automatic rv_take_cycle(input int trials, output longint offset);
     longint seen_min = -1;
-    longint clear_max = -1;
+    longint empty_max = -1;
     longint irq_offset = -1;
     ecc_log_t entry;
     eph_axi_txn t;
@@ -398,7 +398,7 @@
       end
       if (info[31]) begin
         if (seen_min < 0 || rv_info_edge - 1 - rv_valid_cycles[0] < seen_min) seen_min = rv_info_edge - 1 - rv_valid_cycles[0];
-      end else if (rv_info_edge - rv_valid_cycles[0] > clear_max) clear_max = rv_info_edge - rv_valid_cycles[0];
+      end else if (rv_info_edge - rv_valid_cycles[0] > empty_max) empty_max = rv_info_edge - rv_valid_cycles[0];
       if (rv_irq_rise >= 0) begin
         if (irq_offset < 0) irq_offset = rv_irq_rise - 1 - rv_valid_cycles[0];
         ecc_expect(rv_irq_rise - 1 - rv_valid_cycles[0] == irq_offset,
@@ -408,9 +408,9 @@
     end
     offset = seen_min;
     $display("%s: the log holds the codeword from %0d cycles after the first read data on, reads before showed it empty up to %0d, IRQ_STATUS set at %0d",
-             test_name, seen_min, clear_max, irq_offset);
-    ecc_expect(seen_min >= 0 && clear_max == seen_min,
-               $sformatf("log reads do not bracket the take: empty up to %0d, taken from %0d", clear_max, seen_min));
+             test_name, seen_min, empty_max, irq_offset);
+    ecc_expect(seen_min >= 0 && empty_max == seen_min,
+               $sformatf("log reads do not bracket the take: empty up to %0d, taken from %0d", empty_max, seen_min));
     ecc_expect(irq_offset == seen_min,
                $sformatf("IRQ_STATUS.ECC_UNCORRECTABLE set %0d cycles after the first read data, the log takes at %0d",
                          irq_offset, seen_min));
@@ -701,7 +701,10 @@
     ecc_counts(counts);
     start = 4 * cycle;
     sc_control(1);
-    sc_wait_position(scrubbed, 2000);
+
+    // The chunks start at the scrub RD, so that the fifth one is held before the write-back can
+    // be inserted, and the read-modify-write reads wait for a later phase.
+    sc_wait_read(scrubbed, start, 20_000, scrub_rd);
 
     // each chunk with a read of its line in the same cycle, and host reads of other lines beside them
     for (int i = 0; i < Partials; i++) begin
@@ -747,14 +750,16 @@
                $sformatf("write behind the fifth chunk answered in cycle %0d, before the WR in %0d",
                          behind_write.done_cycle, first_rmw / 4));
 
-    // the scrub read's write-back is queued while the fifth chunk is held
-    scrub_rd = sc_first(start, CmdRd, scrubbed);
+    // the write-back goes in while the fifth chunk is held, since a held chunk does not count as waiting
     writeback = scrub_rd < 0 ? -1 : sc_first(scrub_rd, CmdWr, scrubbed);
     $display("%s: scrub RD at cycle %0d, write-back WR at %0d, first read-modify-write WR at %0d, fifth chunk B at %0d",
              test_name, scrub_rd / 4, writeback / 4, first_rmw / 4, writes[Partials-1].done_cycle);
     ecc_expect(scrub_rd >= 0 && writeback >= 0, "scrubbed line not read and written back");
-    ecc_expect(scrub_rd / 4 > writes[Partials-1].accept_cycle && scrub_rd < first_rmw,
-               "the scrub read did not fall between the fifth chunk's AW and the first read-modify-write's WR");
+    ecc_expect(writes[Partials-1].accept_cycle < writeback / 4 && scrub_rd < first_rmw,
+               "the write-back was not pending while the fifth chunk was held");
+    ecc_expect(writeback >= 0 && writeback / 4 < writes[Partials-1].done_cycle,
+               $sformatf("write-back WR in cycle %0d, after the held chunk's B in %0d", writeback / 4,
+                         writes[Partials-1].done_cycle));
     ecc_expect(sc_count(start, CmdWr, scrubbed) == 1,
                $sformatf("%0d WR of the scrubbed line, its write-back alone expected", sc_count(start, CmdWr, scrubbed)));
     ecc_expect_stored(scrubbed, sc_encoded(sc_data[scrubbed]), "scrubbed line");
