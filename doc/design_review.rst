@@ -770,7 +770,7 @@ test is listed there too.
        in the previous phase and a queued write-back: 956 cycles and a
        113-cycle merger stall.
      - ecc_zero_loss, ecc_scrub_host_bank and ecc_scrub_host_bank_dense
-       (not passed, see known issues)
+       (both fail, see known issues)
    * - E4
      - A phase made due by the scrub alone for a line in capture's bank
        index reaches the idle limit of R2 before its RD, because the PRE
@@ -837,7 +837,7 @@ test is listed there too.
      - The first line in RD order wins, then the lowest beat. An error in
        the cycle of ECC_LOG_CLEAR is taken by the cleared log.
        COUNTER_CLEAR clears both counters.
-     - ecc_log_order (not passed, see known issues)
+     - ecc_log_order (fails, see known issues)
    * - E11
      - Injection armed while a write's data is being sent could hit that
        write or the next, so the test cannot predict the line.
@@ -853,7 +853,7 @@ test is listed there too.
      - low
      - Order host read, partial chunk, scrub lookup. A held AXI chunk does
        not count as waiting.
-     - ecc_rmw_capture_scrub (not passed, see known issues)
+     - ecc_rmw_capture_scrub (passes)
    * - E13
      - RUN_INIT was not refused during a fill. A fill inserting a write a
        cycle keeps the write queue above ``wm_read``, so host reads during

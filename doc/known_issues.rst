@@ -41,23 +41,21 @@ Failing tests and missed targets
        passed on a clean clone of this revision (``make test``), before the
        review tests below were added.
    * - ECC review tests
-     - In ecc_scrub_host_bank's first run, with half of the host reads in
-       the scrub range's bank index, the block's assertion
-       ``eph_sched_one_writeback`` failed in 3,552 cycles from cycle 6,240
-       on, and two reads took 1,040 and 1,026 cycles (refresh and update
-       terms 104 and 143 in the first, return order 603 in the second).
-       The assertion's failure is a fault of the block that has not been
-       analysed. The load of that run is kept as
-       ecc_scrub_host_bank_dense, without the latency check, and
-       ecc_scrub_host_bank now runs the zero-loss load itself. In
-       ecc_log_order's first run a clear in the cycle before the ``irq``
-       rise left the log empty, which is either a codeword lost in the
-       cycle of the clear or IRQ_STATUS set a cycle after the log. The test
-       now finds the log's own take cycle from register reads and checks
-       IRQ_STATUS against it. ecc_rmw_capture_scrub's first run did not
-       make its case and now places the scrub line outside capture's bank
-       index and starts the chunks at its scrub RD. None of the four has run in its current form, and all four
-       are in ``dv/tests/known_failing.txt``.
+     - The block's assertion ``eph_sched_one_writeback`` fails in
+       ecc_scrub_host_bank under the zero-loss load (4,588 cycles from cycle
+       8,285 on) and in ecc_scrub_host_bank_dense (6,273 cycles). The
+       stimulus is the zero-loss load with the scrub at its reset interval
+       and wait over 64 lines of bank index 2 in row 3000, each with one
+       correctable codeword, which no host read addresses. It has not been
+       analysed. ecc_scrub_host_bank also had three reads of 1,038 to
+       1,052 cycles against the 1,024-cycle bound, outside the scrub's bank
+       index, two of them with 633 cycles of their Read term in Write
+       (batch bits through write phases, below). In ecc_log_order a
+       codeword found in the cycle of an ECC_LOG_CLEAR write is lost, where
+       the interface says the cleared log takes it: the log and IRQ_STATUS
+       take a host read's codeword 4 cycles after its first read data, and
+       a clear in that cycle left the log empty. The three tests are in
+       ``dv/tests/known_failing.txt``.
 
 Weaknesses found
 ----------------
@@ -214,10 +212,10 @@ Weaknesses found
        way out of the device, so the scrub finds none of them in DRAM.
    * - ECC cases without a test
      - The review cases E3, E4, E10, E12 and E14 have tests
-       (``dv/tests/ecc/review_cases.svh``). ecc_scrub_capture_index (E4)
-       and ecc_power_bounds (E14) passed. The tests of E3, E10 and E12
-       failed on their first run and have not run since they were changed
-       (Failing tests above). scrub_drop_capture makes its case only when a record becomes a
+       (``dv/tests/ecc/review_cases.svh``). ecc_scrub_capture_index (E4),
+       ecc_power_bounds (E14) and ecc_rmw_capture_scrub (E12) passed. The
+       tests of E3 and E10 fail (Failing tests above).
+       scrub_drop_capture makes its case only when a record becomes a
        capture write within about 12 cycles of the scrub read, and counts
        the rounds in which it did. The drop tests start the competing write
        after the scrub's RD, so a write between the line's start and its RD
@@ -228,7 +226,7 @@ Weaknesses found
        are not visible at the ports. ecc_rmw_capture_scrub checks only
        their outcomes: the held chunk's B, the data, the scrub write-back
        and no loss. A read sent with its chunk returned the old line in all
-       five cases of its first run, so the case in which the partial chunk
+       five cases, so the case in which the partial chunk
        is inserted first did not occur.
    * - scrub pass time on capture alone
      - The architecture states 2,048 to 3,584 cycles a line on capture

@@ -640,11 +640,7 @@ with a PHY update while it loads, so that the line found outstanding under
 the hold is still outstanding at the command. For the first load the line's
 correctable codeword is planted only then.
 
-The review tests ran once, on a build of the worktree before their last
-changes, with the results below. The changed ecc_log_order,
-ecc_rmw_capture_scrub and ecc_scrub_host_bank, and
-ecc_scrub_host_bank_dense, have not run. The four are in
-``dv/tests/known_failing.txt``.
+The review tests ran on a build of the worktree with the results below.
 
 .. list-table::
    :header-rows: 1
@@ -660,23 +656,27 @@ ecc_scrub_host_bank_dense, have not run. The four are in
        and 3,076 at most, 1 Prep and 115 Read phases with none lacking a
        RD, Read mode in 1.39% of the cycles, no loss. Saturated, 100.0%
        utilization, no scrub RD and SCRUB_POS unchanged.
-   * - ecc_scrub_host_bank, with half of the host reads in the scrub's
-       bank index and the scrub's columns left out of them
-     - failed. Two reads took 1,040 and 1,026 cycles, and the block's
-       assertion ``eph_sched_one_writeback`` failed in 3,552 cycles between
-       cycles 6,240 and 74,670. In 487 batches that held a host read in
-       the bank of the next scrub line, no scrub RD met a host batch read
-       on another row of its bank. No loss, every read's data and every
+   * - ecc_rmw_capture_scrub
+     - passed. Scrub RD in cycle 2,997, its write-back's WR in 3,019, the
+       first read-modify-write's WR in 3,097 and the fifth chunk's B in
+       3,106. All five reads beside their chunks returned the old line.
+   * - ecc_log_order
+     - failed. The log takes the codeword 4 cycles after the first read
+       data, and IRQ_STATUS is set in the same cycle, but a clear in that
+       cycle left the log empty. The two-line reads (3 with both lines in
+       one decode cycle) and the counter case passed.
+   * - ecc_scrub_host_bank
+     - failed. The block's assertion ``eph_sched_one_writeback`` failed in
+       4,588 cycles between cycles 8,285 and 62,920, and three reads took
+       1,052, 1,042 and 1,038 cycles, none in the scrub's bank index (870
+       at most there). 194 scrub RDs, 270 batches with a host read in the
+       bank of the next scrub line, and no scrub RD beside a host batch
+       read on another row of its bank. No loss, and every read's data and
        scrubbed line correct.
-   * - ecc_log_order, taking the decode cycle from the ``irq`` rise
-     - failed. A clear one cycle before the ``irq`` rise left the log
-       empty. The two-line reads (3 with both lines in one decode cycle)
-       and the counter case passed.
-   * - ecc_rmw_capture_scrub, with the scrub line in capture's bank index
-     - failed to make its case. The scrub RD came after the first
-       read-modify-write's WR, because the line waited for capture to
-       leave its bank index. Every data, order and loss check passed, and
-       all five reads beside their chunks returned the old line.
+   * - ecc_scrub_host_bank_dense
+     - failed on the same assertion, in 6,273 cycles between cycles 14,225
+       and 72,210. Every check of the test passed, with a latency maximum
+       of 1,024 cycles.
 
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
