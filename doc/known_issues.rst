@@ -30,23 +30,22 @@ Failing tests and missed targets
        jobs, the two testbenches were built 15.1 and 17.9 minutes in and
        the run ended after 34.3 minutes. No run at the CI's eight jobs has
        been timed, so the half-hour aim is neither shown met nor missed.
-   * - ``make check`` fails at coverage
-     - The cover point bin ``cg_scrub.dropped_by.capture_write`` is reached
-       only by scrub_drop_capture, a known failure whose coverage is not
-       counted, and it has no waiver. ``make coverage``, and with it
-       ``make check``, fails on this revision until that test passes.
-   * - ECC tests failing in two-state simulation
-     - None is left. fill_host_reads and scrub_drop_capture ran past their
-       cycle watchdogs (400,000 and 600,000) only in the two-state
-       simulator, and passed unchanged in the four-state one. Each stopped
-       its forked host readers with a flag local to the test's task, which
-       the two-state simulator hands to a forked process as a copy, so the
-       readers never stopped and ``wait fork`` never returned. The flags
-       are now at file scope. ecc_final_half_upload passes with at most 30
-       post-trigger records on its 16-burst buffer. The three passed on
-       seed 1 and have left ``dv/tests/known_failing.txt``, and every
-       other test of the ECC list passed with them. The 32-bit list was not
-       rerun, because neither change reaches its build.
+   * - ECC review tests
+     - The block's assertion ``eph_sched_one_writeback`` fails in
+       ecc_scrub_host_bank under the zero-loss load (4,588 cycles from cycle
+       8,285 on) and in ecc_scrub_host_bank_dense (6,273 cycles). The
+       stimulus is the zero-loss load with the scrub at its reset interval
+       and wait over 64 lines of bank index 2 in row 3000, each with one
+       correctable codeword, which no host read addresses. It has not been
+       analysed. ecc_scrub_host_bank also had three reads of 1,038 to
+       1,052 cycles against the 1,024-cycle bound, outside the scrub's bank
+       index, two of them with 633 cycles of their Read term in Write
+       (batch bits through write phases, below). In ecc_log_order a
+       codeword found in the cycle of an ECC_LOG_CLEAR write is lost, where
+       the interface says the cleared log takes it: the log and IRQ_STATUS
+       take a host read's codeword 4 cycles after its first read data, and
+       a clear in that cycle left the log empty. The three tests are in
+       ``dv/tests/known_failing.txt``.
 
 Weaknesses found
 ----------------
@@ -229,15 +228,29 @@ Weaknesses found
        of the scrub under the same load, and the scrub corrected and wrote
        back every one of them (30 on seed 1).
    * - ECC cases without a test
-     - No test clears a log in the cycle of a read with an error (E10),
-       queues five partial writes under capture with a scrub write-back
-       waiting (E12), makes the scrub phase cases E3 and E4, or measures
-       the power-state read bounds on the ECC build (E14).
+     - The review cases E3, E4, E10, E12 and E14 have tests
+       (``dv/tests/ecc/review_cases.svh``). ecc_scrub_capture_index (E4),
+       ecc_power_bounds (E14) and ecc_rmw_capture_scrub (E12) passed. The
+       tests of E3 and E10 fail (Failing tests above).
        scrub_drop_capture makes its case only when a record becomes a
        capture write within about 12 cycles of the scrub read, and counts
        the rounds in which it did. The drop tests start the competing write
        after the scrub's RD, so a write between the line's start and its RD
        is not tested.
+   * - insert order of E12
+     - The order of host read, partial chunk and scrub lookup on the read
+       queue's insert port, and whether a held AXI chunk counts as waiting,
+       are not visible at the ports. ecc_rmw_capture_scrub checks only
+       their outcomes: the held chunk's B, the data, the scrub write-back
+       and no loss. A read sent with its chunk returned the old line in all
+       five cases, so the case in which the partial chunk
+       is inserted first did not occur.
+   * - scrub pass time on capture alone
+     - The architecture states 2,048 to 3,584 cycles a line on capture
+       alone at the reset values. ecc_scrub_capture_index measured 1,043
+       cycles a line on average, with 1 Prep and 115 Read phases, so most
+       lines were read in phases that did not start through P1 after
+       ``scrub_wait``. The test checks only the stated upper figure.
    * - 32-bit tests left off the ECC list
      - partial_write_order waits for the B of a second partial write to a
        line while the scheduler is held, and on the ECC build that write is

@@ -601,6 +601,55 @@ then compare DRAM codeword by codeword.
        scrub line from 20,000 to 150,000 cycles: every flipped line read
        again and stored clean at the end, ECC_CORRECTED equal to the upsets
        plus the flips, and the checks of ecc_zero_loss
+   * - ecc_scrub_host_bank
+     - the zero-loss load and update schedule for 200,000 cycles with
+       scrubbing at the reset interval and wait over 64 lines of one bank
+       index, each with a correctable codeword, in a row that no host read
+       uses: no loss, exact order, the buffer image, every read's data and
+       latency within 1,024 cycles, no scrub RD while a host batch read
+       (``probe_batch``) holds another row of its bank, every scrubbed line
+       written back corrected and counted once, and at least one batch
+       with a host read in the bank of the next scrub line
+   * - ecc_scrub_host_bank_dense
+     - the same for 100,000 cycles with half of the host reads in the scrub
+       range's bank index. That is not the load of the latency target, so
+       the latency is printed and not checked
+   * - ecc_scrub_capture_index
+     - scrubbing at the reset interval and wait over 64 lines of one bank
+       index that capture passes through. On capture alone at the zero-loss
+       rate with PHY updates for 120,000 cycles: at least one line every
+       3,584 cycles, every Read phase (``probe_mode``) carries a RD, no
+       loss and the buffer image. On a saturated bus for 100,000 DRAM clocks:
+       utilization of at least 85%, no scrub RD and SCRUB_POS unchanged
+   * - ecc_log_order
+     - the cycle in which the uncorrectable log takes a host read's
+       codeword, from ECC_UE_INFO reads swept over 28 cycles, and
+       IRQ_STATUS set in that cycle. ECC_LOG_CLEAR swept the same way with
+       the log holding an older codeword: a clear up to the take cycle
+       leaves the new codeword in the log and raises ``irq``, a later one
+       leaves the log empty with no interrupt, and the sweep must hit the
+       take cycle.
+       Two-line reads with errors at the end of the first line and the
+       start of the second: the logs take the first line in RD order and
+       its lowest beat, and at least one read must put both lines into one
+       decode cycle. COUNTER_CLEAR sets SCRUB_PASSES and RMW_COUNT to zero,
+       leaves the logs, and both count again
+   * - ecc_rmw_capture_scrub
+     - under the zero-loss streams, at the scrub RD of a line with a
+       correctable codeword, five partial chunks each with a read of its
+       line in the same cycle, a full write behind them and eight host
+       reads beside them: the fifth chunk and the write behind it are
+       answered only after the first read-modify-write's WR, the
+       write-back's WR falls between the fifth chunk's AW and its B and is
+       the line's only WR, a read beside its chunk returns the old or the
+       merged line, every later read and stored line as the model says,
+       RMW_COUNT steps by five, ECC_CORRECTED by one, no loss and the
+       buffer image
+   * - ecc_power_bounds
+     - host reads accepted 20, 120 and 500 cycles into power-down and 40
+       and 400 cycles into self-refresh: first R beat within 56 and 239
+       cycles, one PDX or SRX each, data and counts from the model, LAT_MAX
+       equal to the slowest, and the entry counters
 
 reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that
@@ -611,6 +660,44 @@ APB writes of a LOAD_TIMING. scrub_load_timing therefore holds the scheduler
 with a PHY update while it loads, so that the line found outstanding under
 the hold is still outstanding at the command. For the first load the line's
 correctable codeword is planted only then.
+
+The review tests ran on a build of the worktree with the results below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Result
+   * - ecc_power_bounds
+     - passed. Reads took 40 cycles out of power-down and 218 out of
+       self-refresh.
+   * - ecc_scrub_capture_index
+     - passed. 115 lines in 120,000 cycles, 1,043 cycles a line on average
+       and 3,076 at most, 1 Prep and 115 Read phases with none lacking a
+       RD, Read mode in 1.39% of the cycles, no loss. Saturated, 100.0%
+       utilization, no scrub RD and SCRUB_POS unchanged.
+   * - ecc_rmw_capture_scrub
+     - passed. Scrub RD in cycle 2,997, its write-back's WR in 3,019, the
+       first read-modify-write's WR in 3,097 and the fifth chunk's B in
+       3,106. All five reads beside their chunks returned the old line.
+   * - ecc_log_order
+     - failed. The log takes the codeword 4 cycles after the first read
+       data, and IRQ_STATUS is set in the same cycle, but a clear in that
+       cycle left the log empty. The two-line reads (3 with both lines in
+       one decode cycle) and the counter case passed.
+   * - ecc_scrub_host_bank
+     - failed. The block's assertion ``eph_sched_one_writeback`` failed in
+       4,588 cycles between cycles 8,285 and 62,920, and three reads took
+       1,052, 1,042 and 1,038 cycles, none in the scrub's bank index (870
+       at most there). 194 scrub RDs, 270 batches with a host read in the
+       bank of the next scrub line, and no scrub RD beside a host batch
+       read on another row of its bank. No loss, and every read's data and
+       scrubbed line correct.
+   * - ecc_scrub_host_bank_dense
+     - failed on the same assertion, in 6,273 cycles between cycles 14,225
+       and 72,210. Every check of the test passed, with a latency maximum
+       of 1,024 cycles.
 
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,

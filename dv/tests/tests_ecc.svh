@@ -8,6 +8,7 @@
 `include "ecc/ecc_reset_cases.svh"
 `include "ecc/line_cases.svh"
 `include "ecc/rmw_wait_cases.svh"
+`include "ecc/review_cases.svh"
 
   `EPH_TEST(ecc_registers)
   `EPH_TEST(ecc_host_corrected)
@@ -54,3 +55,9 @@
   `EPH_TEST(ecc_hit_conflict)
   `EPH_TEST(ecc_rmw_read_wait)
   `EPH_TEST(ecc_zero_loss_stored)
+  `EPH_TEST(ecc_scrub_host_bank)
+  `EPH_TEST(ecc_scrub_host_bank_dense)
+  `EPH_TEST(ecc_scrub_capture_index)
+  `EPH_TEST(ecc_log_order)
+  `EPH_TEST(ecc_rmw_capture_scrub)
+  `EPH_TEST(ecc_power_bounds)
