@@ -951,6 +951,23 @@ run in simulation. Seeds 1 to 3 run in CI, each in under a second. A copy
 with the poison pattern changed to 0x2F failed the comparison, and one that
 no longer corrected check-bit errors fired ``eph_ecc_single_corrected``.
 
+The error logs of the ECC register unit have a testbench of their own
+(``make test-unit-ecc-regs``, part of ``make test-unit``). It drives
+``eph_ecc_regs`` with decode events and ECC_LOG_CLEAR writes, and after
+every cycle reads both logs through the unit's read multiplexer, which has
+no APB read stage in front of it. Directed cases take codewords into empty
+logs, hold them against later ones, clear one log alone, clear each log and
+both in the cycle of a new codeword (one of them poisoned), and clear a log
+in the cycle after its take. 20,000 random cycles follow, with a clear of
+each log in one cycle of six and a codeword of each kind in one cycle of
+four. A log must hold the codeword of every cycle in which its valid bit was
+low or its clear was written, and ``irq_uncorrectable`` must be high in the
+cycle after each take of the uncorrectable log and low otherwise. Seeds 1 to
+3 run in CI, each in under a second, and seed 1 counts 621 takes in a
+clearing cycle. Two copies with a planted fault, built by hand on seed 1,
+failed it: the uncorrectable take gated by the old valid bit alone, and the
+correctable clear given priority over the take.
+
 The testbench's side of ECC exists ahead of the block's ECC build. The
 device model and the PHY model take a parameter ``Ecc`` (default 0, the
 32-bit build). With it set, the device stores a line as 16 beats of 40 bits,

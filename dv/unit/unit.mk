@@ -1,5 +1,5 @@
 # unit testbenches of the merger, the scheduler, the timing engine, power and init, the ECC codec, the
-# testbench's ECC models, the write data path, and scrub and fill
+# testbench's ECC models, the ECC error logs, the write data path, and scrub and fill
 
 UNIT_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps -O2 -CFLAGS -O1 \
                --build-jobs $(JOBS) $(VLT_WAIVERS)
@@ -135,6 +135,27 @@ test-unit-ecc-model: unit-ecc-model
 	done
 
 test-unit: test-unit-ecc-model
+
+.PHONY: unit-ecc-regs test-unit-ecc-regs
+
+# the error logs' take and clear, and the uncorrectable interrupt, at the register unit's ports
+ECC_REGS_SEEDS ?= 1 2 3
+
+unit-ecc-regs:
+	mkdir -p $(BUILD)/unit/ecc_regs
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_ecc_regs -f dv/unit/ecc_regs/tb.f \
+	  -Mdir $(BUILD)/unit/ecc_regs/obj -o ../tb_eph_ecc_regs > $(BUILD)/unit/ecc_regs/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/ecc_regs/build.log; exit 1; }
+
+test-unit-ecc-regs: unit-ecc-regs
+	@for seed in $(ECC_REGS_SEEDS); do \
+	  $(BUILD)/unit/ecc_regs/tb_eph_ecc_regs +seed=$$seed $(RUN_ARGS) > $(BUILD)/unit/ecc_regs/seed$$seed.log 2>&1 \
+	    && grep -q "^PASS" $(BUILD)/unit/ecc_regs/seed$$seed.log \
+	    && echo "tb_eph_ecc_regs seed $$seed: pass" \
+	    || { tail -20 $(BUILD)/unit/ecc_regs/seed$$seed.log; echo "tb_eph_ecc_regs seed $$seed: FAIL"; exit 1; }; \
+	done
+
+test-unit: test-unit-ecc-regs
 
 .PHONY: unit-write-data test-unit-write-data
 
