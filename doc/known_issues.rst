@@ -40,12 +40,20 @@ Failing tests and missed targets
        analysed. ecc_scrub_host_bank also had three reads of 1,038 to
        1,052 cycles against the 1,024-cycle bound, outside the scrub's bank
        index, two of them with 633 cycles of their Read term in Write
-       (batch bits through write phases, below). In ecc_log_order a
-       codeword found in the cycle of an ECC_LOG_CLEAR write is lost, where
-       the interface says the cleared log takes it: the log and IRQ_STATUS
-       take a host read's codeword 4 cycles after its first read data, and
-       a clear in that cycle left the log empty. The three tests are in
-       ``dv/tests/known_failing.txt``.
+       (batch bits through write phases, below). ecc_log_order fails on
+       its register reads, not on the log. Its ECC_UE_INFO sweep expects a
+       read to return the log from before the access edge, and so places
+       the take 4 cycles after the first read data, where the log takes
+       the codeword at 3 (register read timing, below). IRQ_STATUS is set
+       one cycle after the take, at 4, so the sweep's interrupt check
+       agrees with the late figure. On seed 1 the clears up to 3, cycle 3
+       included, left the new codeword in the log with the interrupt, and
+       the clear at 4 came after the take and left the log empty, as the
+       interface requires. ``tb_eph_ecc_regs`` checks a codeword found in
+       the cycle of its clear at the unit's ports. The test can pass only
+       when the read timing matches the interface and IRQ_STATUS is set in
+       the take cycle, or when the test allows for both. The three tests
+       are in ``dv/tests/known_failing.txt``.
 
 Weaknesses found
 ----------------
@@ -56,6 +64,14 @@ Weaknesses found
 
    * - Item
      - Reason
+   * - register read timing
+     - A register read returns the value from before the clock edge that
+       ends its setup phase, one cycle earlier than the interface's APB
+       section says. Read data is registered in the setup phase to keep the
+       table and counter multiplexers off the path from PADDR to PRDATA.
+       Either the interface text or the read path must change.
+       IRQ_STATUS.ECC_UNCORRECTABLE is set one cycle after the log takes
+       its codeword, through the register stage of ``irq_uncorrectable``.
    * - return order in the latency budget
      - R data returns in AR order across all IDs, so every read accepted
        after a slow read waits for its data, which zero_loss prints as the

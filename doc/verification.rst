@@ -682,10 +682,13 @@ The review tests ran on a build of the worktree with the results below.
        first read-modify-write's WR in 3,097 and the fifth chunk's B in
        3,106. All five reads beside their chunks returned the old line.
    * - ecc_log_order
-     - failed. The log takes the codeword 4 cycles after the first read
-       data, and IRQ_STATUS is set in the same cycle, but a clear in that
-       cycle left the log empty. The two-line reads (3 with both lines in
-       one decode cycle) and the counter case passed.
+     - failed. The ECC_UE_INFO reads put the take 4 cycles after the first
+       read data, and IRQ_STATUS is set at 4. The log itself takes the
+       codeword at 3, because register reads return the value from before
+       the setup edge (see known issues). The 13 clears up to 3 left the
+       new codeword in the log and raised ``irq``, and the clear at 4 left
+       the log empty. The two-line reads (3 with both lines in one decode
+       cycle) and the counter case passed.
    * - ecc_scrub_host_bank
      - failed. The block's assertion ``eph_sched_one_writeback`` failed in
        4,588 cycles between cycles 8,285 and 62,920, and three reads took
