@@ -239,7 +239,7 @@ def proof_settings(row_id):
     return open(path).read() if os.path.exists(path) else ""
 
 
-def prove_equivalent(copy_root, path, timeout, revision, row_id):
+def prove_equivalent(copy_root, path, timeout, revision, row_id, jobs):
     # the row's file against the committed one; the sat strategy passed a plainly different
     # clear branch on these asynchronous-reset registers, so the partitions go to sby
     folder = os.path.join(copy_root, "build", "eqy")
@@ -275,8 +275,11 @@ def prove_equivalent(copy_root, path, timeout, revision, row_id):
     with open(os.path.join(folder, "row.eqy"), "w") as handle:
         handle.write(job)
     log = open(os.path.join(copy_root, "mutant.log"), "w")
+    # a proof of a large unit runs one small job for each of its thousands of partitions, so it takes
+    # half the cores even where the pool gave the row one
+    parallel = max(jobs, (os.cpu_count() or 2) // 2)
     try:
-        result = subprocess.run(["eqy", "-f", "row.eqy", "-d", "run"], cwd=folder, stdout=log,
+        result = subprocess.run(["eqy", "-f", "-j", str(parallel), "row.eqy", "-d", "run"], cwd=folder, stdout=log,
                                 stderr=subprocess.STDOUT, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out"
@@ -293,7 +296,7 @@ def build_and_test(copy_root, test, jobs, cache, timeout, revision, row_id=None)
         open(os.path.join(copy_root, "mutant.log"), "w").write(elaboration)
         return "build error"
     if kind == "eqy":
-        return prove_equivalent(copy_root, name, timeout, revision, row_id)
+        return prove_equivalent(copy_root, name, timeout, revision, row_id, jobs)
     make = ["make", "-s", "-C", copy_root, f"JOBS={jobs}"]
     # one C++ file per Verilator output file, so a cached object stands for exactly one of them, and
     # the unit testbenches at -O0 as well

@@ -1,7 +1,7 @@
 # The register's reset value reaches no output, because batch_all_hit also needs a batch read and
-# the same reset clears the batch. Both registers start from reset and share one partition, and
-# the reset value is left unmatched, so abc pdr proves that the two differ only while the batch
-# is empty.
+# the same reset clears the batch. The batch register and batch_any join batch_all_hit's partition,
+# so that the batch starts from its reset value there, and the reset value of batch_rows_open is left
+# unmatched, so abc pdr proves that the two differ only while the batch is empty.
 [parameters]
 CFG=eph_pkg::EphCfgEcc
 
@@ -18,7 +18,8 @@ gold-nomatch batch_rows_open
 gate-nomatch batch_rows_open
 
 [collect eph_sched_batch]
-group batch*
+group batch_all_hit batch
+group batch_all_hit batch_any
 
 [strategy sby]
 use sby
