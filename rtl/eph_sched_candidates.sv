@@ -587,14 +587,15 @@ module eph_sched_candidates
     $error("owner %s entry %0d age %0d is not the oldest urgent request: entry %0d age %0d",
            owner_read ? "read" : "write", owner_entry, owner_age, older_entry, older_age);
 
-  // the scrub read is never the urgent owner, and at most one write-back is queued
+  // the scrub read is never the urgent owner, and at most one write-back is queued. A freed entry
+  // keeps its write-back mark until the entry is taken again, so only pending entries count.
   eph_sched_scrub_not_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       owner_valid && owner_read |-> !Scrub[owner_entry[RqIndexWidth-1:0]]);
 
   eph_sched_one_writeback :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) CFG.ecc == 0 || $onehot0(
-      wq_writeback
+      wq_writeback & wq_pending
   ));
 `endif
 
