@@ -198,11 +198,12 @@ Weaknesses found
        was proved equivalent, and row 70 survived until the scheduler
        testbench checked the admission floor (killed in 686 s alone). Rows
        64 and 66 to 69 name top-level tests of the ECC build, because no
-       unit testbench holds their units, and they have not run. ``make
+       unit testbench holds their units, and all five were killed. ``make
        mutants`` now builds that testbench from the carrying copy, which
-       adds 10 to 20 minutes to ``make check``. Row 71's proof has not
-       finished on the unchanged file, so its settings are unchecked and
-       ``make mutants`` fails if it cannot prove the row. Rows up to 61 were
+       adds about 8 minutes of compile jobs to ``make check``. Row 71 was
+       proved equivalent. The proofs of rows 65 and 71 read their units in
+       the ECC configuration only, and the batch unit, which the 32-bit
+       build also holds, is not proved there. Rows up to 61 were
        drawn from a random source that repeated the seed's text, which made
        shuf take neighbouring lines.
    * - fill writes found by tag
