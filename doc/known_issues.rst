@@ -31,16 +31,22 @@ Failing tests and missed targets
        the run ended after 34.3 minutes. No run at the CI's eight jobs has
        been timed, so the half-hour aim is neither shown met nor missed.
    * - ECC review tests
-     - The block's assertion ``eph_sched_one_writeback`` fails in
-       ecc_scrub_host_bank under the zero-loss load (4,588 cycles from cycle
-       8,285 on) and in ecc_scrub_host_bank_dense (6,273 cycles). The
-       stimulus is the zero-loss load with the scrub at its reset interval
-       and wait over 64 lines of bank index 2 in row 3000, each with one
-       correctable codeword, which no host read addresses. It has not been
-       analysed. ecc_scrub_host_bank also had three reads of 1,038 to
-       1,052 cycles against the 1,024-cycle bound, outside the scrub's bank
-       index, two of them with 633 cycles of their Read term in Write
-       (batch bits through write phases, below). ecc_log_order fails on
+     - ecc_scrub_host_bank runs the zero-loss load with the scrub at its
+       reset interval and wait over 64 lines of bank index 2 in row 3000,
+       each with one correctable codeword, which no host read addresses.
+       Three reads took 1,038 to 1,052 cycles against the 1,024-cycle
+       bound. Two of them, accepted at cycles 31,096 and 31,112, had Read
+       terms of 663 and 690 cycles, 633 of them with the mode in Write
+       (batch bits through write phases, below), and the third waited 805
+       cycles on return order behind them. This has not been analysed, and
+       the design review's budget of 956 cycles for that case (E3) does not
+       hold. ecc_zero_loss, the target's test, is within the bound on seeds
+       1 to 10. The assertion ``eph_sched_one_writeback`` also failed in
+       that test and in ecc_scrub_host_bank_dense, because it counted the
+       write-back mark of freed write queue entries, which keep it until
+       the entry is taken again. Every reader of the mark masks it with the
+       entry's pending or occupied bit, so the assertion now counts pending
+       entries only, and ecc_scrub_host_bank_dense passes. ecc_log_order fails on
        its register reads, not on the log. Its ECC_UE_INFO sweep expects a
        read to return the log from before the access edge, and so places
        the take 4 cycles after the first read data, where the log takes
@@ -52,8 +58,8 @@ Failing tests and missed targets
        interface requires. ``tb_eph_ecc_regs`` checks a codeword found in
        the cycle of its clear at the unit's ports. The test can pass only
        when the read timing matches the interface and IRQ_STATUS is set in
-       the take cycle, or when the test allows for both. The three tests
-       are in ``dv/tests/known_failing.txt``.
+       the take cycle, or when the test allows for both. ecc_scrub_host_bank
+       and ecc_log_order are in ``dv/tests/known_failing.txt``.
 
 Weaknesses found
 ----------------

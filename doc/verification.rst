@@ -690,17 +690,19 @@ The review tests ran on a build of the worktree with the results below.
        the log empty. The two-line reads (3 with both lines in one decode
        cycle) and the counter case passed.
    * - ecc_scrub_host_bank
-     - failed. The block's assertion ``eph_sched_one_writeback`` failed in
-       4,588 cycles between cycles 8,285 and 62,920, and three reads took
-       1,052, 1,042 and 1,038 cycles, none in the scrub's bank index (870
-       at most there). 194 scrub RDs, 270 batches with a host read in the
+     - failed. Three reads took 1,052, 1,042 and 1,038 cycles, none in the
+       scrub's bank index (870 at most there). The block's assertion
+       ``eph_sched_one_writeback`` also failed, in 4,588 cycles between
+       cycles 8,285 and 62,920, on write-back marks of freed write queue
+       entries, and now counts pending entries only. 194 scrub RDs, 270 batches with a host read in the
        bank of the next scrub line, and no scrub RD beside a host batch
        read on another row of its bank. No loss, and every read's data and
        scrubbed line correct.
    * - ecc_scrub_host_bank_dense
      - failed on the same assertion, in 6,273 cycles between cycles 14,225
-       and 72,210. Every check of the test passed, with a latency maximum
-       of 1,024 cycles.
+       and 72,210, and passes with the assertion counting pending entries.
+       Every check of the test passed, with a latency maximum of 1,024
+       cycles.
 
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
