@@ -25,11 +25,14 @@ Failing tests and missed targets
        marker of a longer burst.
    * - CI time
      - ``make check`` builds the top-level testbench twice, and the mutant
-       run builds a third copy of it and the unit testbenches again. In one
-       run on a clean clone with ``JOBS=3``, on a machine shared with other
-       jobs, the two testbenches were built 15.1 and 17.9 minutes in and
-       the run ended after 34.3 minutes. No run at the CI's eight jobs has
-       been timed, so the half-hour aim is neither shown met nor missed.
+       run builds a third copy of it for each build and the unit
+       testbenches again. On a clean clone with an empty HOME, at the
+       default eight jobs on an 8-core machine that another job shared for
+       the first five minutes, ``.ci/run``
+       passed in 31 minutes 3 seconds, against the half-hour aim. The
+       mutant run ended last, after 24.3 minutes, and its longest task was
+       the two proofs of row 71, each over the batch unit's 1,958
+       partitions.
    * - ECC review tests
      - ecc_scrub_host_bank runs the zero-loss load with the scrub at its
        reset interval and wait over 64 lines of bank index 2 in row 3000,

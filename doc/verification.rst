@@ -712,19 +712,17 @@ while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of
 the ECC build are in their own files of ``dv/tests/ecc``.
 
-Every test of the ECC list passed on this revision, in a build of the ECC
-testbench without coverage, run by ``dv/run_tests.sh`` as ``make test-ecc``
-runs it. ecc_zero_loss had no loss and a latency maximum of 982 cycles,
-utilization and ecc_utilization measured 100.0%, and fill_host_reads took
-242 cycles at most to a first R beat during the fill. No coverage was
-collected from this run. The cover points of the ECC build are listed under
-Cover points.
+In ``make check`` on a clean clone of this revision every test of both
+lists passed except ecc_scrub_host_bank and ecc_log_order, the two listed as
+known failures. ecc_zero_loss had no loss and a latency maximum of 982
+cycles, utilization and ecc_utilization measured 100.0%, and coverage was
+counted over the 76 and 55 passing runs. The cover points of the ECC build
+are listed under Cover points.
 
-ecc_rmw_read_wait and ecc_zero_loss_stored were added after that run. Both
-passed in the four-state simulator on the ECC build's RTL, from unknown
-registers on seed 1. Both also passed in Verilator, beside
-ecc_rmw_outcomes and ecc_rmw_max, but the rest of the ECC list was not
-rerun.
+ecc_rmw_read_wait and ecc_zero_loss_stored also passed in the four-state
+simulator on the ECC build's RTL, from unknown registers on seed 1.
+ecc_zero_loss_stored is in the long list, and passed in Verilator on seed 1
+when it was added.
 
 ecc_rmw_read_wait takes the read queue's entries in use from
 ``rq_pending`` and ``rq_blocked`` of ``eph_dmc``, their lines from

@@ -78,12 +78,11 @@ time). CI calls it through `.ci/run`. The steps run side by side under one `make
 slots (all cores by default), and the output of each is printed when it ends. The two top-level
 builds start first and compile their C++ on those slots, the model's evaluation at -O1 and the test
 code at -O0. The unit testbenches, one at a time, and the mutant run, niced, start once both are
-built. In one run on a clean clone with `JOBS=3`, on an 8-core machine that other jobs kept at a
-load average of 6 to 10, formal took 163 s, the 32-bit and ECC testbenches were built 15.1 and 17.9
-minutes in, `test-top` took 3.3 minutes and `test-ecc` 4.3, the mutant run 15.9, and the run ended
-after 34.3 minutes. `coverage` failed in that run on a bin that only a known failure reaches, so
-make started no further step and only the first two unit testbenches were built. No run at the CI's
-eight jobs has been timed, so whether CI meets its half-hour aim is open (`doc/known_issues.rst`).
+built. On a clean clone of this revision with an empty HOME, `.ci/run` passed in 31 minutes 3
+seconds at the default eight jobs, on an 8-core machine with 23 GB that another job's simulation
+shared for its first five minutes, with 15.7 GB in use at its peak. The mutant run, the last step to
+end, took 24.3 minutes of that. The half-hour aim is missed by about a minute
+(`doc/known_issues.rst`).
 Other targets are `formal-deep` (the deeper proofs), `test-long` (zero_loss on seeds 2 to 10),
 `test-long-ecc` (ecc_zero_loss on seeds 2 to 10 and ecc_zero_loss_stored on the ECC build),
 `model`, `synth`, `pnr`, `equiv`, `gate` and `test-4state`. The whole design is past 40,000 cells,
@@ -117,7 +116,7 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 | Synthesized netlists against the RTL | equal | every unit and `eph_dmc` of both builds equal on the final RTL | `make equiv`, `make equiv ECC=1` |
 | Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | 32-bit: reset check and register_smoke, worked_example, full_capture pass. ECC build: reset check and register_smoke, full_capture, ecc_host_corrected, scrub_correct, fill_zero pass | `make gate`, `make gate ECC=1` |
 | Power-down and self-refresh exit, host read from AR to first data | 55 and 238 cycles (reset timing set) | 39 and 217 cycles (pd_entry_exit, sr_entry_exit) | `make test` |
-| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.5% of 3,889 lines and 97.8% of 1,858 branches over 75 32-bit and 27 ECC runs, every new ECC file at 92% or more, the 245 bins of the 32-bit build hit; the ECC build's cover points were added after that run and their bins are not yet counted | `make coverage` (its steps run by hand on those runs) |
+| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.6% of 3,895 lines and 97.8% of 1,859 branches over the 76 32-bit and 55 passing ECC runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
 
 Other runs: `make formal` passes its seven tasks, with the merger's bounded proof (order, no loss or
 duplication, depth 13, 12 with flush), the timing engine's unbounded proof at two bank groups of two
