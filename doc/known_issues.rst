@@ -283,6 +283,12 @@ Weaknesses found
        held at insert until the first one's WR. apb_errors and the power
        register tests take the ECC build's register offsets as unmapped.
        None of them runs on the ECC build.
+   * - timing margins of the ECC build
+     - ``make synth ECC=1`` meets the clock by 5 ps on the whole design
+       (33 ps before the last changes), on a path from the read queue's
+       ``ent_addr`` to the scheduler's write-ready ``owner_hit``. The ECC
+       data path's layout holds at the fast corner by 6.6 ps, below the
+       10 ps margin that hold repair aims at.
    * - file length
      - ``eph_regs``, ``eph_read_data_path`` and ``eph_write_queue`` have
        grown to about 660, 640 and 610 lines, past the split at about 600.
