@@ -275,11 +275,8 @@ def prove_equivalent(copy_root, path, timeout, revision, row_id, jobs):
     with open(os.path.join(folder, "row.eqy"), "w") as handle:
         handle.write(job)
     log = open(os.path.join(copy_root, "mutant.log"), "w")
-    # a proof of a large unit runs one small job for each of its thousands of partitions, so it takes
-    # half the cores even where the pool gave the row one
-    parallel = max(jobs, (os.cpu_count() or 2) // 2)
     try:
-        result = subprocess.run(["eqy", "-f", "-j", str(parallel), "row.eqy", "-d", "run"], cwd=folder, stdout=log,
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "row.eqy", "-d", "run"], cwd=folder, stdout=log,
                                 stderr=subprocess.STDOUT, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out"
@@ -650,6 +647,11 @@ def run(build, only, timeout, jobs, parallel, units, separate):
                 results[row["id"]] = ("the carrying copy does not elaborate", 0.0)
             shared = []
 
+    # A proof of a large unit runs one small job for each of its partitions, so it takes half of the
+    # run's jobs even where the pool's share would be one.
+    def share(test):
+        return max(1, jobs // 2) if test.startswith("eqy:") else max(1, jobs // parallel)
+
     with ThreadPoolExecutor(max_workers=parallel) as pool:
         pending = {}
 
@@ -669,8 +671,8 @@ def run(build, only, timeout, jobs, parallel, units, separate):
             own_key[row["id"]] = f"{row['test']}+{number}" if text else row["test"]
         for (test, text), number in sorted(first.items()):
             key = f"{test}+{number}" if text else test
-            submit(run_copy, "reference-" + re.sub(r"\W", "-", key), None, test, build, max(1, jobs // parallel),
-                   timeout, revision, number if text else None, tag=("own reference", key))
+            submit(run_copy, "reference-" + re.sub(r"\W", "-", key), None, test, build, share(test), timeout,
+                   revision, number if text else None, tag=("own reference", key))
         for row in shared:
             submit(row_elaborates, row, base, os.path.join(build, "elaborate", row["id"]), located[row["id"]],
                    tag=("elaborated", row))
@@ -714,7 +716,7 @@ def run(build, only, timeout, jobs, parallel, units, separate):
             for row in list(waiting):
                 if row in own:
                     waiting.remove(row)
-                    submit(run_copy, f"m{row['id']}", row, row["test"], build, max(1, jobs // parallel), timeout,
+                    submit(run_copy, f"m{row['id']}", row, row["test"], build, share(row["test"]), timeout,
                            revision, tag=("row", row))
                 elif row["id"] in elaborated:
                     waiting.remove(row)
