@@ -17,9 +17,25 @@ setattr -set init 1'b1 w:batch_rows_open
 gold-nomatch batch_rows_open
 gate-nomatch batch_rows_open
 
+# Each per-entry vector below is proved as one partition, which cuts fewer nets than one partition a
+# bit. Split by bit they gave 1,958 partitions (1,369 of them row_conflict's), and a proof took 6 to
+# 14 minutes against about one minute now.
 [collect eph_sched_batch]
 group batch_all_hit batch
 group batch_all_hit batch_any
+group row_conflict
+group older_read
+group chain_link
+group rank_next
+group rank
+group chain_next
+group chain
+group taken
+group soft_ref
+group settled
+group read_issued
+group joined
+group eligible
 
 [strategy sby]
 use sby
