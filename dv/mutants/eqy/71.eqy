@@ -18,8 +18,8 @@ gold-nomatch batch_rows_open
 gate-nomatch batch_rows_open
 
 # Each per-entry vector below is proved as one partition, which cuts fewer nets than one partition a
-# bit. Split by bit they gave 1,958 partitions (1,369 of them row_conflict's), and a proof took 6 to
-# 14 minutes against about one minute now.
+# bit. Split by bit they gave 1,957 partitions (1,369 of them row_conflict's), and a proof took 6 to
+# 15 minutes against 1 to 4 now.
 [collect eph_sched_batch]
 group batch_all_hit batch
 group batch_all_hit batch_any
