@@ -63,6 +63,16 @@ Failing tests and missed targets
        when the read timing matches the interface and IRQ_STATUS is set in
        the take cycle, or when the test allows for both. ecc_scrub_host_bank
        and ecc_log_order are in ``dv/tests/known_failing.txt``.
+   * - ECC_CORRECTED crossing by a write of ``ce_threshold``
+     - ecc_ce_threshold_write counts two correctable codewords under a
+       ``ce_threshold`` of 5 and then writes the threshold down to 2. The
+       interface raises IRQ_STATUS.ECC_CORRECTED when the counter goes from
+       below the threshold to at or above it by counting or by a write of
+       the threshold. On seed 1 neither IRQ_STATUS nor ``irq`` was set
+       after the write (access phase in cycle 1145). The crossings by
+       counting in the same test raised it, and the writes that must not
+       raise it did not. Not analysed. The test is in
+       ``dv/tests/known_failing.txt``.
 
 Weaknesses found
 ----------------
