@@ -10,6 +10,7 @@
 `include "ecc/rmw_wait_cases.svh"
 `include "ecc/review_cases.svh"
 `include "ecc/status_cases.svh"
+`include "ecc/scrub_restart_cases.svh"
 
   `EPH_TEST(ecc_registers)
   `EPH_TEST(ecc_host_corrected)
@@ -65,3 +66,7 @@
   `EPH_TEST(ecc_ce_threshold_write)
   `EPH_TEST(ecc_forwarded_read)
   `EPH_TEST(fill_done_status)
+  `EPH_TEST(scrub_enable_toggle)
+  `EPH_TEST(scrub_init_rerun)
+  `EPH_TEST(scrub_self_refresh)
+  `EPH_TEST(scrub_capture_wrap_count)
