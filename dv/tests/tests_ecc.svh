@@ -11,6 +11,7 @@
 `include "ecc/review_cases.svh"
 `include "ecc/status_cases.svh"
 `include "ecc/scrub_restart_cases.svh"
+`include "ecc/reset_alone_cases.svh"
 
   `EPH_TEST(ecc_registers)
   `EPH_TEST(ecc_host_corrected)
@@ -70,3 +71,4 @@
   `EPH_TEST(scrub_init_rerun)
   `EPH_TEST(scrub_self_refresh)
   `EPH_TEST(scrub_capture_wrap_count)
+  `EPH_TEST(ecc_reset_idle)
