@@ -750,7 +750,7 @@ test is listed there too.
        write-back entry is freed, and no line starts before that. An
        outstanding line always runs to its end. A restart only sets the
        next position.
-     - scrub_enable_clear, scrub_load_timing
+     - scrub_enable_clear, scrub_load_timing, scrub_enable_toggle
    * - E2
      - ``scrub_enable`` written before RUN_INIT lets the scrub insert a
        read, and the scheduler issues ACT and RD before init, or to a DRAM
@@ -758,7 +758,7 @@ test is listed there too.
      - high
      - No scrub line starts before INIT_DONE or while init runs. The
        enable is kept until then.
-     - scrub_before_init
+     - scrub_before_init, scrub_init_rerun
    * - E3
      - A scrub read that hits a bank's open row holds the PRE that a host
        batch read to another row of that bank needs, until the scrub's RD,
@@ -802,7 +802,7 @@ test is listed there too.
        scrub starts lines only in the active state, entry waits for an
        outstanding line, and lines resume on wake. An idle block scrubs
        until power-down, which is stated.
-     - scrub_power
+     - scrub_power, scrub_self_refresh
    * - E7
      - A read-modify-write read over a line never written counts and logs
        uncorrectable codewords that the write replaces, which takes the

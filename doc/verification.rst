@@ -650,6 +650,51 @@ then compare DRAM codeword by codeword.
        and 400 cycles into self-refresh: first R beat within 56 and 239
        cycles, one PDX or SRX each, data and counts from the model, LAT_MAX
        equal to the slowest, and the entry counters
+   * - ecc_ce_threshold_write
+     - ECC_CORRECTED in IRQ_STATUS raised by a write of ``ce_threshold``
+       down to the count, not by writes that leave the count at or above
+       the threshold, a write of 0, a write above the count or a write
+       after COUNTER_CLEAR, and raised again by counting up to it
+   * - ecc_forwarded_read
+     - with the scheduler held, a read of a line with a double, a poisoned
+       and a correctable codeword behind a queued full write: the write's
+       data with OKAY, no RD of the line, HOST_READS only, both logs empty
+       and no ECC interrupt. The stored line afterwards is the write's
+   * - fill_done_status
+     - FILL_DONE kept through a FILL refused for an empty range and through
+       COUNTER_CLEAR, with no interrupt, then cleared by the next accepted
+       FILL while fill_busy is set, and set again at its end
+   * - scrub_enable_toggle
+     - ``scrub_enable`` cleared and set again with a scrub line held by the
+       scheduler, and 0, 2, 5 and 9 cycles after a line's RD: the
+       outstanding line keeps SCRUB_POS, ends with one write-back of its
+       own, the base is the next line read and only after that write-back,
+       and every line of the range holds its data. At least two of the
+       swept restarts must find the line outstanding
+   * - scrub_init_rerun
+     - RUN_INIT issued right after a scrub line ends, with SCRUB_INTERVAL
+       100: SCRUB_POS unchanged and no scrub RD while INIT_BUSY is set, and
+       the walk goes on with the next line. Init must last over two
+       intervals for the case to count
+   * - scrub_self_refresh
+     - scrubbing on an idle block with ``idle_pd`` 0 and ``idle_sr`` 1500:
+       SRE within 1,996 cycles of the enable with lines read before it, no
+       SRX, no scrub RD and SCRUB_POS unchanged over 1,000 cycles in
+       self-refresh, the waking read within 239 cycles, lines again before
+       the next SRE, and the walk in order
+   * - scrub_capture_wrap_count
+     - scrub_capture_wrap over two passes with ECC_CORRECTED counted from
+       the device log: a scrub RD finds a planted flip when the flip came
+       before it and no WR of the line came in between. A flip within 64
+       clocks of a command to its line widens the allowed range instead.
+       Also the buffer image, no loss, every line clean and the walk order
+   * - ecc_reset_idle
+     - reset applied alone for 16 cycles to an idle block with interrupts
+       pending, both logs and the counters set, FILL_DONE and an armed
+       injection: ``irq`` low in every cycle of it, the APB read completing
+       at the second edge after the release, AR and AW accepted within two
+       cycles and answered SLVERR with zero data, and every register at its
+       reset value
 
 reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that
@@ -704,17 +749,56 @@ The review tests ran on a build of the worktree with the results below.
        Every check of the test passed, with a latency maximum of 1,024
        cycles.
 
+The tests below were added after the ECC test list was compared with the
+feature's required tests. They ran in Verilator on seed 1, on a build of the
+ECC testbench from the commit that added them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Result
+   * - ecc_ce_threshold_write
+     - failed. Writing ``ce_threshold`` from 5 down to the count of 2 set
+       neither IRQ_STATUS.ECC_CORRECTED nor ``irq`` (see known issues).
+       Every other step of the test passed.
+   * - ecc_forwarded_read
+     - passed. The read was answered while the scheduler was held.
+   * - fill_done_status
+     - passed.
+   * - scrub_enable_toggle
+     - passed. The swept restarts came 1, 3, 6 and 10 cycles after the
+       line's RD, and all four found the line outstanding.
+   * - scrub_init_rerun
+     - passed. Init ran for about 900 cycles, nine scrub intervals.
+   * - scrub_self_refresh
+     - passed. SRE came 1,533 cycles after the enable, with 30 lines read
+       before it, and the waking read took 218 cycles.
+   * - scrub_capture_wrap_count
+     - passed. Of 75 flips planted, capture overwrote most before the
+       scrub reached them. Six scrub reads found one, one more read was
+       within 64 clocks of its flip, and ECC_CORRECTED read 6. Five lines
+       were passed over with a capture write waiting.
+   * - ecc_reset_idle
+     - passed.
+   * - reset_state, reset_midtraffic, reset_triggered, reset_stopping,
+       reset_done, reset_in_pd, reset_in_sr
+     - passed on the ECC build.
+
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
-writes_busy_host, full_capture, host_upload and random_traffic unchanged. partial_write_order
+writes_busy_host, full_capture, host_upload, random_traffic and the reset
+tests reset_state, reset_midtraffic, reset_triggered, reset_stopping,
+reset_done, reset_in_pd and reset_in_sr unchanged. partial_write_order
 is left out, because it waits for the B of a second partial write to a line
 while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of
 the ECC build are in their own files of ``dv/tests/ecc``.
 
-In ``make check`` on a clean clone of this revision every test of both
-lists passed except ecc_scrub_host_bank and ecc_log_order, the two listed as
-known failures. ecc_zero_loss had no loss and a latency maximum of 982
+In ``make check`` on a clean clone, before the tests of the last table were
+added, every test of both lists passed except ecc_scrub_host_bank and
+ecc_log_order, the two then listed as known failures. ecc_zero_loss had no loss and a latency maximum of 982
 cycles, utilization and ecc_utilization measured 100.0%, and coverage was
 counted over the 76 and 55 passing runs. The cover points of the ECC build
 are listed under Cover points.
