@@ -371,6 +371,10 @@ module eph_write_queue
         ent_writeback <= '0;
       end else begin
         for (int i = 0; i < Depth; i++) begin
+          if (free_now[i]) begin
+            ent_writeback[i] <= 1'b0;
+          end
+
           if (insert_valid && insert_select[i]) begin
             ent_merge[i] <= take_rmw || take_wb;
             ent_merge_slot[i] <= take_wb ? SlotWidth'(ScrubSlot) : alloc_slot;
@@ -607,6 +611,9 @@ module eph_write_queue
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         take_axi |-> ((occupied & ~issued & ent_merge & ~ent_writeback & insert_match) == '0));
   end
+
+  eph_wq_free_no_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (ent_writeback & ~occupied) == '0);
 `endif
 
 endmodule
