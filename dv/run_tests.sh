@@ -24,7 +24,7 @@ run_one() {
   elapsed=$(( $(date +%s) - start ))
   if [ "$status" -eq 0 ] && grep -q "^PASS" "$log"; then result=pass; else result=FAIL; fi
   echo "$result" > "$logs/$run.result"
-  if grep -qx "$name" "$known" 2> /dev/null; then
+  if [ -n "${listed[$name]:-}" ]; then
     [ "$result" = pass ] && result="pass (listed as known failing)" || result="known failure"
   fi
   printf '%-28s seed %-4s %4ss  %s\n' "$name" "$seed" "$elapsed" "$result"
@@ -34,11 +34,16 @@ run_one() {
 # are the longest runs of the list.
 runs=()
 entries=()
+declare -A listed
 while read -r name seed cycles; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   runs+=("$name.$seed")
-  if grep -qx "$name" "$known" 2> /dev/null; then entries=("$name $seed $cycles" "${entries[@]}")
-  else entries+=("$name $seed $cycles"); fi
+  if grep -qx "$name" "$known" 2> /dev/null; then
+    listed[$name]=1
+    entries=("$name $seed $cycles" "${entries[@]}")
+  else
+    entries+=("$name $seed $cycles")
+  fi
 done < "$list"
 
 for entry in "${entries[@]}"; do
@@ -55,7 +60,7 @@ for run in "${runs[@]}"; do
   result=$(cat "$logs/$run.result" 2> /dev/null || echo FAIL)
   if [ "$result" = pass ]; then
     echo "$run" >> "$logs/passed.txt"
-  elif ! grep -qx "${run%.*}" "$known" 2> /dev/null; then
+  elif [ -z "${listed[${run%.*}]:-}" ]; then
     failed=1
     echo "--- $run"
     tail -15 "$logs/$run.log"
