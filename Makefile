@@ -45,7 +45,9 @@ check:
 	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target check-steps
 
 TOP_BUILDS := $(BUILD)/sim/Veph_tb $(BUILD)/sim_ecc/Veph_tb
-UNIT_BUILDS := $(shell sed -n 's/^\(unit-[a-z-]*\):.*/\1/p' dv/unit/unit.mk)
+# unit builds in file order, from their rule lines and from the seeded units' macro calls
+UNIT_BUILDS := $(shell sed -n 's/^\(unit-[a-z-]*\):.*/\1/p; s/^[^#]*call SEEDED_UNIT,\([a-z-]*\),.*/unit-\1/p' \
+  dv/unit/unit.mk)
 UNIT_CHAIN = $(if $(word 2,$(1)),$(eval $(word 2,$(1)): | $(word 1,$(1)))$(call UNIT_CHAIN,$(wordlist 2,$(words $(1)),$(1))))
 
 .PHONY: check-steps

@@ -3,25 +3,33 @@
 
 UNIT_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps -O2 -CFLAGS -O1 \
                --build-jobs $(JOBS) $(VLT_WAIVERS)
-MERGER_SEEDS ?= 1 2 3
 
-.PHONY: test-unit unit-merger test-unit-merger
+.PHONY: test-unit
 
-unit-merger:
-	mkdir -p $(BUILD)/unit/merger
-	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_merger -f dv/unit/merger/tb_merger.f \
-	  -Mdir $(BUILD)/unit/merger/obj -o ../tb_merger > $(BUILD)/unit/merger/build.log 2>&1 \
-	  || { tail -30 $(BUILD)/unit/merger/build.log; exit 1; }
+# build and seeded runs of one testbench, given its target name, top module, file list and seed
+# variable, in a build folder named as the target with _ for -
+define SEEDED_UNIT
+.PHONY: unit-$(1) test-unit-$(1)
 
-test-unit-merger: unit-merger
-	@for seed in $(MERGER_SEEDS); do \
-	  $(BUILD)/unit/merger/tb_merger +seed=$$seed $(RUN_ARGS) > $(BUILD)/unit/merger/seed$$seed.log 2>&1 \
-	    && grep -q "^PASS" $(BUILD)/unit/merger/seed$$seed.log \
-	    && echo "tb_merger seed $$seed: pass" \
-	    || { tail -20 $(BUILD)/unit/merger/seed$$seed.log; echo "tb_merger seed $$seed: FAIL"; exit 1; }; \
+unit-$(1):
+	mkdir -p $$(BUILD)/unit/$(subst -,_,$(1))
+	$$(VERILATOR) $$(UNIT_VFLAGS) --top-module $(2) -f $(3) \
+	  -Mdir $$(BUILD)/unit/$(subst -,_,$(1))/obj -o ../$(2) > $$(BUILD)/unit/$(subst -,_,$(1))/build.log 2>&1 \
+	  || { tail -30 $$(BUILD)/unit/$(subst -,_,$(1))/build.log; exit 1; }
+
+test-unit-$(1): unit-$(1)
+	@for seed in $$($(4)); do \
+	  $$(BUILD)/unit/$(subst -,_,$(1))/$(2) +seed=$$$$seed $$(RUN_ARGS) > $$(BUILD)/unit/$(subst -,_,$(1))/seed$$$$seed.log 2>&1 \
+	    && grep -q "^PASS" $$(BUILD)/unit/$(subst -,_,$(1))/seed$$$$seed.log \
+	    && echo "$(2) seed $$$$seed: pass" \
+	    || { tail -20 $$(BUILD)/unit/$(subst -,_,$(1))/seed$$$$seed.log; echo "$(2) seed $$$$seed: FAIL"; exit 1; }; \
 	done
 
-test-unit: test-unit-merger
+test-unit: test-unit-$(1)
+endef
+
+MERGER_SEEDS ?= 1 2 3
+$(eval $(call SEEDED_UNIT,merger,tb_merger,dv/unit/merger/tb_merger.f,MERGER_SEEDS))
 
 .PHONY: unit-scheduler test-unit-scheduler
 
@@ -94,89 +102,21 @@ test-unit-power: unit-power
 
 test-unit: test-unit-power
 
-.PHONY: unit-ecc test-unit-ecc
-
 # the ECC encoder and decoder against a model of the code, with the proof's harness bound in
 ECC_SEEDS ?= 1 2 3
-
-unit-ecc:
-	mkdir -p $(BUILD)/unit/ecc
-	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_ecc -f dv/unit/ecc/tb.f \
-	  -Mdir $(BUILD)/unit/ecc/obj -o ../tb_eph_ecc > $(BUILD)/unit/ecc/build.log 2>&1 \
-	  || { tail -30 $(BUILD)/unit/ecc/build.log; exit 1; }
-
-test-unit-ecc: unit-ecc
-	@for seed in $(ECC_SEEDS); do \
-	  $(BUILD)/unit/ecc/tb_eph_ecc +seed=$$seed $(RUN_ARGS) > $(BUILD)/unit/ecc/seed$$seed.log 2>&1 \
-	    && grep -q "^PASS" $(BUILD)/unit/ecc/seed$$seed.log \
-	    && echo "tb_eph_ecc seed $$seed: pass" \
-	    || { tail -20 $(BUILD)/unit/ecc/seed$$seed.log; echo "tb_eph_ecc seed $$seed: FAIL"; exit 1; }; \
-	done
-
-test-unit: test-unit-ecc
-
-.PHONY: unit-ecc-model test-unit-ecc-model
+$(eval $(call SEEDED_UNIT,ecc,tb_eph_ecc,dv/unit/ecc/tb.f,ECC_SEEDS))
 
 # the testbench's side of ECC: the reference code and the device and PHY models on 40-bit beats
 ECC_MODEL_SEEDS ?= 1 2 3
-
-unit-ecc-model:
-	mkdir -p $(BUILD)/unit/ecc_model
-	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_ecc_model -f dv/unit/ecc_model/tb.f \
-	  -Mdir $(BUILD)/unit/ecc_model/obj -o ../tb_eph_ecc_model > $(BUILD)/unit/ecc_model/build.log 2>&1 \
-	  || { tail -30 $(BUILD)/unit/ecc_model/build.log; exit 1; }
-
-test-unit-ecc-model: unit-ecc-model
-	@for seed in $(ECC_MODEL_SEEDS); do \
-	  $(BUILD)/unit/ecc_model/tb_eph_ecc_model +seed=$$seed > $(BUILD)/unit/ecc_model/seed$$seed.log 2>&1 \
-	    && grep -q "^PASS" $(BUILD)/unit/ecc_model/seed$$seed.log \
-	    && echo "tb_eph_ecc_model seed $$seed: pass" \
-	    || { tail -20 $(BUILD)/unit/ecc_model/seed$$seed.log; echo "tb_eph_ecc_model seed $$seed: FAIL"; exit 1; }; \
-	done
-
-test-unit: test-unit-ecc-model
-
-.PHONY: unit-ecc-regs test-unit-ecc-regs
+$(eval $(call SEEDED_UNIT,ecc-model,tb_eph_ecc_model,dv/unit/ecc_model/tb.f,ECC_MODEL_SEEDS))
 
 # the error logs' take and clear, and the uncorrectable interrupt, at the register unit's ports
 ECC_REGS_SEEDS ?= 1 2 3
-
-unit-ecc-regs:
-	mkdir -p $(BUILD)/unit/ecc_regs
-	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_ecc_regs -f dv/unit/ecc_regs/tb.f \
-	  -Mdir $(BUILD)/unit/ecc_regs/obj -o ../tb_eph_ecc_regs > $(BUILD)/unit/ecc_regs/build.log 2>&1 \
-	  || { tail -30 $(BUILD)/unit/ecc_regs/build.log; exit 1; }
-
-test-unit-ecc-regs: unit-ecc-regs
-	@for seed in $(ECC_REGS_SEEDS); do \
-	  $(BUILD)/unit/ecc_regs/tb_eph_ecc_regs +seed=$$seed $(RUN_ARGS) > $(BUILD)/unit/ecc_regs/seed$$seed.log 2>&1 \
-	    && grep -q "^PASS" $(BUILD)/unit/ecc_regs/seed$$seed.log \
-	    && echo "tb_eph_ecc_regs seed $$seed: pass" \
-	    || { tail -20 $(BUILD)/unit/ecc_regs/seed$$seed.log; echo "tb_eph_ecc_regs seed $$seed: FAIL"; exit 1; }; \
-	done
-
-test-unit: test-unit-ecc-regs
-
-.PHONY: unit-write-data test-unit-write-data
+$(eval $(call SEEDED_UNIT,ecc-regs,tb_eph_ecc_regs,dv/unit/ecc_regs/tb.f,ECC_REGS_SEEDS))
 
 # the write data path's merge, poison and injection against the reference code, beside the 32-bit build
 WRITE_DATA_SEEDS ?= 1 2 3
-
-unit-write-data:
-	mkdir -p $(BUILD)/unit/write_data
-	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_eph_write_data -f dv/unit/write_data/tb.f \
-	  -Mdir $(BUILD)/unit/write_data/obj -o ../tb_eph_write_data > $(BUILD)/unit/write_data/build.log 2>&1 \
-	  || { tail -30 $(BUILD)/unit/write_data/build.log; exit 1; }
-
-test-unit-write-data: unit-write-data
-	@for seed in $(WRITE_DATA_SEEDS); do \
-	  $(BUILD)/unit/write_data/tb_eph_write_data +seed=$$seed $(RUN_ARGS) > $(BUILD)/unit/write_data/seed$$seed.log 2>&1 \
-	    && grep -q "^PASS" $(BUILD)/unit/write_data/seed$$seed.log \
-	    && echo "tb_eph_write_data seed $$seed: pass" \
-	    || { tail -20 $(BUILD)/unit/write_data/seed$$seed.log; echo "tb_eph_write_data seed $$seed: FAIL"; exit 1; }; \
-	done
-
-test-unit: test-unit-write-data
+$(eval $(call SEEDED_UNIT,write-data,tb_eph_write_data,dv/unit/write_data/tb.f,WRITE_DATA_SEEDS))
 
 .PHONY: unit-scrub test-unit-scrub
 
