@@ -116,12 +116,14 @@
   endfunction
 
   task automatic rv_wait_rd(input int from_index, input eph_burst_addr_t b, input int timeout, output int index);
+    int scanned;
     int waited = 0;
     index = rv_first_rd(from_index, b);
     while (index < 0 && waited < timeout) begin
+      scanned = u_phy.u_device.log.size();
       @(posedge clk);
       waited++;
-      index = rv_first_rd(from_index, b);
+      index = rv_first_rd(scanned, b);
     end
     if (index < 0) tb_error($sformatf("%s: no RD of line %07h within %0d cycles", test_name, b, timeout));
   endtask
