@@ -323,6 +323,7 @@ module eph_write_queue
     logic [SlotWidth-1:0] alloc_slot;
     logic [Depth-1:0] slot_filled;
     logic [(1<<SlotWidth)-1:0] filled_padded;
+    logic [Depth-1:0] writeback_mark;
 
     // The write-back is taken only in a cycle in which capture does not wait, so cap_valid
     // selects between the two ahead of the port pick.
@@ -368,21 +369,20 @@ module eph_write_queue
       if (!rst_n) begin
         ent_merge <= '0;
         ent_merge_slot <= '0;
-        ent_writeback <= '0;
+        writeback_mark <= '0;
       end else begin
         for (int i = 0; i < Depth; i++) begin
-          if (free_now[i]) begin
-            ent_writeback[i] <= 1'b0;
-          end
-
           if (insert_valid && insert_select[i]) begin
             ent_merge[i] <= take_rmw || take_wb;
             ent_merge_slot[i] <= take_wb ? SlotWidth'(ScrubSlot) : alloc_slot;
-            ent_writeback[i] <= take_wb;
+            writeback_mark[i] <= take_wb;
           end
         end
       end
     end
+
+    // a freed entry keeps its stored mark, so only occupied entries show it
+    assign ent_writeback = writeback_mark & occupied;
 
     // padded, so that no slot number reads past the end
     assign filled_padded = (1 << SlotWidth)'(merge_filled);
@@ -611,9 +611,6 @@ module eph_write_queue
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         take_axi |-> ((occupied & ~issued & ent_merge & ~ent_writeback & insert_match) == '0));
   end
-
-  eph_wq_free_no_writeback :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (ent_writeback & ~occupied) == '0);
 `endif
 
 endmodule
