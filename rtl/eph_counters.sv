@@ -36,6 +36,7 @@ module eph_counters
     output logic [31:0] pd_entries,
     output logic [31:0] sr_entries,
     output logic [31:0] ecc_corrected,
+    output logic [3:0] ecc_corrected_add,
     output logic [31:0] ecc_uncorrectable,
     output logic [31:0] scrub_passes,
     output logic [31:0] rmw_count
@@ -210,6 +211,9 @@ module eph_counters
       end
     end
 
+    // the threshold interrupt looks ahead to the next edge's count
+    assign ecc_corrected_add = ce_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ecc_corrected <= '0;
@@ -232,6 +236,7 @@ module eph_counters
     logic unused_ecc;
     assign unused_ecc = ^{ecc_ce_count, ecc_ue_count, scrub_pass, rmw_issue};
     assign ecc_corrected = '0;
+    assign ecc_corrected_add = '0;
     assign ecc_uncorrectable = '0;
     assign scrub_passes = '0;
     assign rmw_count = '0;

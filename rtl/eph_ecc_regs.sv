@@ -6,6 +6,7 @@ module eph_ecc_regs
 
     // register access
     input logic write_en,
+    input logic read_setup,
     input logic [ApbAddrWidth-1:0] addr,
     input logic [31:0] write_data,
     output logic [31:0] read_data,
@@ -14,6 +15,7 @@ module eph_ecc_regs
 
     // accepted commands
     input  logic load,
+    input  logic counter_clear,
     input  logic fill_accept,
     output logic cmd_fill,
     output logic scrub_restart,
@@ -36,6 +38,7 @@ module eph_ecc_regs
     input logic fill_busy,
     input logic fill_done,
     input logic [31:0] ecc_corrected,
+    input logic [3:0] ecc_corrected_add,
     input logic [31:0] ecc_uncorrectable,
     input logic [31:0] scrub_passes,
     input logic [31:0] rmw_count,
@@ -72,6 +75,20 @@ module eph_ecc_regs
   localparam int ClearCorrectable = 0;
   localparam int ClearUncorrectable = 1;
 
+  // read sources that hardware changes
+  localparam int SelInjectArm = 0;
+  localparam int SelCorrected = 1;
+  localparam int SelUncorrectable = 2;
+  localparam int SelCeAddr = 3;
+  localparam int SelCeInfo = 4;
+  localparam int SelUeAddr = 5;
+  localparam int SelUeInfo = 6;
+  localparam int SelStatus = 7;
+  localparam int SelScrubPos = 8;
+  localparam int SelScrubPasses = 9;
+  localparam int SelRmwCount = 10;
+  localparam int Sources = 11;
+
   typedef struct packed {
     logic valid;
     logic poisoned;
@@ -104,8 +121,19 @@ module eph_ecc_regs
   logic [31:0] ce_info;
   logic [31:0] ue_info;
 
+  logic [31:0] static_value;
+  logic [31:0] static_data;
+  logic [Sources-1:0] source_select;
+  logic [Sources-1:0] read_select;
+  logic [31:0] source_value[Sources];
+  logic [31:0] dynamic_data;
+
   logic fill_done_seen;
-  logic ce_reached_now;
+  logic [16:0] corrected_low_next;
+  logic corrected_high;
+  logic reached_held;
+  logic reached_written;
+  logic ce_reached_next;
   logic ce_reached;
 
   // write decode
@@ -124,36 +152,72 @@ module eph_ecc_regs
   };
 
   always_comb begin
-    read_data = '0;
+    static_value = '0;
+    source_select = '0;
     hit = 1'b1;
     read_only = 1'b1;
     unique case (addr)
       RegEccCtrl: begin
         read_only = 1'b0;
-        read_data = {ce_threshold, 14'd0, scrub_enable, check_enable};
+        static_value = {ce_threshold, 14'd0, scrub_enable, check_enable};
       end
       RegEccInjectData: begin
         read_only = 1'b0;
-        read_data = inject_data;
+        static_value = inject_data;
       end
       RegEccInject: begin
         read_only = 1'b0;
-        read_data = {15'd0, inject_arm, 4'd0, inject_beat, inject_check};
+        static_value = {20'd0, inject_beat, inject_check};
+        source_select[SelInjectArm] = 1'b1;
       end
       RegEccLogClear: read_only = 1'b0;
-      RegEccCorrected: read_data = ecc_corrected;
-      RegEccUncorrectable: read_data = ecc_uncorrectable;
-      RegEccCeAddr: read_data = 32'(ce_log.addr);
-      RegEccCeInfo: read_data = ce_info;
-      RegEccUeAddr: read_data = 32'(ue_log.addr);
-      RegEccUeInfo: read_data = ue_info;
-      RegEccStatus: read_data = {28'd0, inject_arm, scrub_busy, fill_done_seen, fill_busy};
-      RegScrubPos: read_data = 32'(scrub_pos);
-      RegScrubPasses: read_data = scrub_passes;
-      RegRmwCount: read_data = rmw_count;
+      RegEccCorrected: source_select[SelCorrected] = 1'b1;
+      RegEccUncorrectable: source_select[SelUncorrectable] = 1'b1;
+      RegEccCeAddr: source_select[SelCeAddr] = 1'b1;
+      RegEccCeInfo: source_select[SelCeInfo] = 1'b1;
+      RegEccUeAddr: source_select[SelUeAddr] = 1'b1;
+      RegEccUeInfo: source_select[SelUeInfo] = 1'b1;
+      RegEccStatus: source_select[SelStatus] = 1'b1;
+      RegScrubPos: source_select[SelScrubPos] = 1'b1;
+      RegScrubPasses: source_select[SelScrubPasses] = 1'b1;
+      RegRmwCount: source_select[SelRmwCount] = 1'b1;
       default: hit = 1'b0;
     endcase
   end
+
+  // ECC_CTRL, ECC_INJECT_DATA and the check and beat fields of ECC_INJECT change only on an APB
+  // write, so they are taken at the setup edge. No reset, as every read reloads both flops.
+  always_ff @(posedge clk) begin
+    if (read_setup) begin
+      static_data <= static_value;
+      read_select <= source_select;
+    end
+  end
+
+  // live values, read in the access phase
+  always_comb begin
+    source_value = '{default: '0};
+    source_value[SelInjectArm][InjectArm] = inject_arm;
+    source_value[SelCorrected] = ecc_corrected;
+    source_value[SelUncorrectable] = ecc_uncorrectable;
+    source_value[SelCeAddr] = 32'(ce_log.addr);
+    source_value[SelCeInfo] = ce_info;
+    source_value[SelUeAddr] = 32'(ue_log.addr);
+    source_value[SelUeInfo] = ue_info;
+    source_value[SelStatus] = {28'd0, inject_arm, scrub_busy, fill_done_seen, fill_busy};
+    source_value[SelScrubPos] = 32'(scrub_pos);
+    source_value[SelScrubPasses] = scrub_passes;
+    source_value[SelRmwCount] = rmw_count;
+  end
+
+  always_comb begin
+    dynamic_data = '0;
+    for (int i = 0; i < Sources; i++) begin
+      dynamic_data = dynamic_data | (source_value[i] & {32{read_select[i]}});
+    end
+  end
+
+  assign read_data = static_data | dynamic_data;
 
   // control, written at any time
   always_ff @(posedge clk or negedge rst_n) begin
@@ -277,21 +341,28 @@ module eph_ecc_regs
     end
   end
 
-  // interrupt causes
-  assign ce_reached_now = (ce_threshold != '0) && (ecc_corrected >= 32'(ce_threshold));
+  // Interrupt causes come from the values the next edge loads, so each bit of IRQ_STATUS is set
+  // with its register. The threshold is 16 bits, so a count with any upper bit set has reached it,
+  // and only the low half is added, which keeps the counter's saturating carry off this path. The
+  // held and the written threshold are compared apart, so the APB decode only picks the result.
+  assign corrected_low_next = {1'b0, ecc_corrected[15:0]} + 17'(ecc_corrected_add);
+  assign corrected_high = ecc_corrected[31:16] != '0;
+  assign reached_held = (ce_threshold != '0) &&
+      (corrected_high || (corrected_low_next >= 17'(ce_threshold)));
+  assign reached_written = (write_data[31:16] != '0) &&
+      (corrected_high || (corrected_low_next >= 17'(write_data[31:16])));
+  assign ce_reached_next = !counter_clear && (ctrl_write ? reached_written : reached_held);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ce_reached <= 1'b0;
-      irq_corrected <= 1'b0;
-      irq_uncorrectable <= 1'b0;
     end else begin
-      ce_reached <= ce_reached_now;
-      irq_corrected <= ce_reached_now && !ce_reached;
-      irq_uncorrectable <= ue_take;
+      ce_reached <= ce_reached_next;
     end
   end
 
+  assign irq_corrected = ce_reached_next && !ce_reached;
+  assign irq_uncorrectable = ue_take;
   assign irq_fill_done = fill_done;
 
 `ifndef SYNTHESIS

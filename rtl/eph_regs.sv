@@ -154,11 +154,37 @@ module eph_regs
   localparam int IrqUpdateTimeout = 5;
   localparam int IrqEccFirst = 6;
 
+  // read sources that hardware changes
+  localparam int SelState = 0;
+  localparam int SelIrqStatus = 1;
+  localparam int SelTrigLo = 2;
+  localparam int SelTrigHi = 3;
+  localparam int SelOldestLo = 4;
+  localparam int SelOldestHi = 5;
+  localparam int SelCommitLo = 6;
+  localparam int SelCommitHi = 7;
+  localparam int SelRecordsLo = 8;
+  localparam int SelRecordsHi = 9;
+  localparam int SelLossTotal = 10;
+  localparam int SelOrderErrors = 11;
+  localparam int SelOrderStreams = 12;
+  localparam int SelRowHits = 13;
+  localparam int SelRowMisses = 14;
+  localparam int SelRowConflicts = 15;
+  localparam int SelHostReads = 16;
+  localparam int SelLatSumLo = 17;
+  localparam int SelLatSumHi = 18;
+  localparam int SelLatMax = 19;
+  localparam int SelRefMaxPostpone = 20;
+  localparam int SelPdEntries = 21;
+  localparam int SelSrEntries = 22;
+  localparam int Sources = 23;
+
   logic access;
   logic write_access;
   logic read_access;
   logic read_setup;
-  logic [31:0] read_data;
+  logic read_done;
   logic idle_or_done;
   logic settings_locked;
   logic writes_state;
@@ -168,7 +194,14 @@ module eph_regs
   logic [3:0] load_error;
   logic arm_too_large;
 
-  logic [31:0] read_value;
+  logic [31:0] static_value;
+  logic [31:0] static_data;
+  logic [Sources-1:0] source_select;
+  logic [Sources-1:0] read_select;
+  logic [31:0] source_value[Sources];
+  logic [Streams-1:0] loss_select_next;
+  logic [Streams-1:0] loss_select;
+  logic [31:0] dynamic_data;
   logic addr_mapped;
   logic addr_read_only;
   logic addr_staging;
@@ -197,6 +230,7 @@ module eph_regs
   logic init_busy_q;
   logic trigger_seen;
 
+  eph_addr_t commit_shown;
   logic trig_hi;
   logic oldest_hi;
   logic commit_hi;
@@ -219,6 +253,7 @@ module eph_regs
   logic [31:0] pd_entries;
   logic [31:0] sr_entries;
   logic [31:0] ecc_corrected;
+  logic [3:0] ecc_corrected_add;
   logic [31:0] ecc_uncorrectable;
   logic [31:0] scrub_passes;
   logic [31:0] rmw_count;
@@ -234,6 +269,7 @@ module eph_regs
   assign write_access = access && pwrite;
   assign read_access = access && !pwrite;
   assign read_setup = psel && !penable && !pwrite;
+  assign read_done = read_access && rst_n;
 
   // zero wait states, held low while in reset
   assign pready = access && rst_n;
@@ -253,82 +289,124 @@ module eph_regs
   assign loss_stream_index = $clog2(Streams)'((paddr - RegLossStream) >> 2);
 
   always_comb begin
-    read_value = '0;
+    static_value = '0;
+    source_select = '0;
+    loss_select_next = '0;
     addr_mapped = 1'b1;
     addr_read_only = 1'b1;
     if (addr_table) begin
       addr_read_only = 1'b0;
-      read_value = table_read_data;
+      static_value = table_read_data;
     end else if (addr_staging) begin
       addr_read_only = 1'b0;
-      read_value = staging_read_data;
+      static_value = staging_read_data;
     end else if (loss_stream_hit) begin
-      read_value = loss_stream[loss_stream_index];
+      loss_select_next[loss_stream_index] = 1'b1;
     end else if (ecc_hit) begin
       addr_read_only = ecc_read_only;
-      read_value = ecc_read_data;
     end else begin
       unique case (paddr)
-        RegId: read_value = IdValue;
+        RegId: static_value = IdValue;
         RegCmd: addr_read_only = 1'b0;
-        RegState: begin
-          read_value[2:0] = capture_state;
-          read_value[3] = init_done;
-          read_value[4] = init_busy;
-          read_value[5] = timing_loaded;
-          read_value[6] = loss_seen;
-          read_value[7] = order_seen;
-          read_value[8] = writes_state;
-          read_value[9] = phy_ready;
-          read_value[10] = trigger_seen;
-          read_value[12:11] = power_state;
-        end
+        RegState: source_select[SelState] = 1'b1;
         RegIrqStatus: begin
           addr_read_only = 1'b0;
-          read_value[IrqBits-1:0] = irq_status;
+          source_select[SelIrqStatus] = 1'b1;
         end
         RegIrqEnable: begin
           addr_read_only = 1'b0;
-          read_value[IrqBits-1:0] = irq_enable;
+          static_value[IrqBits-1:0] = irq_enable;
         end
-        RegCmdError: read_value[3:0] = cmd_error;
+        RegCmdError: static_value[3:0] = cmd_error;
         RegCounterClear: addr_read_only = 1'b0;
-        RegTrigAddrLo: read_value = trigger_addr[31:0];
-        RegTrigAddrHi: read_value = 32'(trig_hi);
-        RegOldestLo: read_value = oldest_addr[31:0];
-        RegOldestHi: read_value = 32'(oldest_hi);
-        RegCommitLo: read_value = commit_addr[31:0];
-        RegCommitHi: read_value = 32'(commit_hi);
-        RegRecordsLo: read_value = record_count[31:0];
-        RegRecordsHi: read_value = records_hi;
-        RegLossTotal: read_value = loss_total;
-        RegOrderErrors: read_value = order_errors;
-        RegOrderStreams: read_value = 32'(order_streams);
-        RegRowHits: read_value = row_hits;
-        RegRowMisses: read_value = row_misses;
-        RegRowConflicts: read_value = row_conflicts;
-        RegHostReads: read_value = host_reads;
-        RegLatSumLo: read_value = latency_sum[31:0];
-        RegLatSumHi: read_value = lat_sum_hi;
-        RegLatMax: read_value = latency_max;
-        RegRefMaxPostpone: read_value = 32'(ref_max_postpone);
-        RegPdEntries: read_value = pd_entries;
-        RegSrEntries: read_value = sr_entries;
+        RegTrigAddrLo: source_select[SelTrigLo] = 1'b1;
+        RegTrigAddrHi: source_select[SelTrigHi] = 1'b1;
+        RegOldestLo: source_select[SelOldestLo] = 1'b1;
+        RegOldestHi: source_select[SelOldestHi] = 1'b1;
+        RegCommitLo: source_select[SelCommitLo] = 1'b1;
+        RegCommitHi: source_select[SelCommitHi] = 1'b1;
+        RegRecordsLo: source_select[SelRecordsLo] = 1'b1;
+        RegRecordsHi: source_select[SelRecordsHi] = 1'b1;
+        RegLossTotal: source_select[SelLossTotal] = 1'b1;
+        RegOrderErrors: source_select[SelOrderErrors] = 1'b1;
+        RegOrderStreams: source_select[SelOrderStreams] = 1'b1;
+        RegRowHits: source_select[SelRowHits] = 1'b1;
+        RegRowMisses: source_select[SelRowMisses] = 1'b1;
+        RegRowConflicts: source_select[SelRowConflicts] = 1'b1;
+        RegHostReads: source_select[SelHostReads] = 1'b1;
+        RegLatSumLo: source_select[SelLatSumLo] = 1'b1;
+        RegLatSumHi: source_select[SelLatSumHi] = 1'b1;
+        RegLatMax: source_select[SelLatMax] = 1'b1;
+        RegRefMaxPostpone: source_select[SelRefMaxPostpone] = 1'b1;
+        RegPdEntries: source_select[SelPdEntries] = 1'b1;
+        RegSrEntries: source_select[SelSrEntries] = 1'b1;
         default: addr_mapped = 1'b0;
       endcase
     end
   end
 
-  // Read data is taken in the setup phase, which keeps the table and counter
-  // multiplexers off the path from PADDR to PRDATA. The flop has no reset
-  // because every access reloads it, including one whose setup phase lies in reset.
+  // The init table, staging set, IRQ_ENABLE and CMD_ERROR change only on an APB write, so they are
+  // taken at the setup edge with the source selects. These flops have no reset, because every read
+  // reloads them in its setup phase, also when that phase lies in reset.
   always_ff @(posedge clk) begin
     if (read_setup) begin
-      read_data <= addr_mapped ? read_value : '0;
+      static_data <= static_value;
+      read_select <= source_select;
+      loss_select <= loss_select_next;
     end
   end
 
-  assign prdata = read_access ? read_data : '0;
+  // live values, read in the access phase
+  always_comb begin
+    source_value = '{default: '0};
+    source_value[SelState] = {
+      19'd0,
+      power_state,
+      trigger_seen,
+      phy_ready,
+      writes_state,
+      order_seen,
+      loss_seen,
+      timing_loaded,
+      init_busy,
+      init_done,
+      capture_state
+    };
+    source_value[SelIrqStatus] = 32'(irq_status);
+    source_value[SelTrigLo] = trigger_addr[31:0];
+    source_value[SelTrigHi] = 32'(trig_hi);
+    source_value[SelOldestLo] = oldest_addr[31:0];
+    source_value[SelOldestHi] = 32'(oldest_hi);
+    source_value[SelCommitLo] = commit_shown[31:0];
+    source_value[SelCommitHi] = 32'(commit_hi);
+    source_value[SelRecordsLo] = record_count[31:0];
+    source_value[SelRecordsHi] = records_hi;
+    source_value[SelLossTotal] = loss_total;
+    source_value[SelOrderErrors] = order_errors;
+    source_value[SelOrderStreams] = 32'(order_streams);
+    source_value[SelRowHits] = row_hits;
+    source_value[SelRowMisses] = row_misses;
+    source_value[SelRowConflicts] = row_conflicts;
+    source_value[SelHostReads] = host_reads;
+    source_value[SelLatSumLo] = latency_sum[31:0];
+    source_value[SelLatSumHi] = lat_sum_hi;
+    source_value[SelLatMax] = latency_max;
+    source_value[SelRefMaxPostpone] = 32'(ref_max_postpone);
+    source_value[SelPdEntries] = pd_entries;
+    source_value[SelSrEntries] = sr_entries;
+  end
+
+  always_comb begin
+    dynamic_data = '0;
+    for (int i = 0; i < Sources; i++) begin
+      dynamic_data = dynamic_data | (source_value[i] & {32{read_select[i]}});
+    end
+    for (int n = 0; n < Streams; n++) begin
+      dynamic_data = dynamic_data | (loss_stream[n] & {32{loss_select[n]}});
+    end
+  end
+
+  assign prdata = read_access ? (static_data | dynamic_data | ecc_read_data) : '0;
 
   // command decode and refusal
   assign cmd_write = write_access && (paddr == RegCmd);
@@ -502,7 +580,16 @@ module eph_regs
     end
   end
 
-  // high words captured together with their low word
+  // one stage more, so a COMMIT read covers the bursts passed up to four cycles before its access phase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_shown <= '0;
+    end else begin
+      commit_shown <= commit_addr;
+    end
+  end
+
+  // high words latched at the edge that ends their low word's access phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trig_hi <= 1'b0;
@@ -510,20 +597,20 @@ module eph_regs
       commit_hi <= 1'b0;
       records_hi <= '0;
       lat_sum_hi <= '0;
-    end else if (read_setup) begin
-      if (paddr == RegTrigAddrLo) begin
+    end else if (read_done) begin
+      if (read_select[SelTrigLo]) begin
         trig_hi <= trigger_addr[32];
       end
-      if (paddr == RegOldestLo) begin
+      if (read_select[SelOldestLo]) begin
         oldest_hi <= oldest_addr[32];
       end
-      if (paddr == RegCommitLo) begin
-        commit_hi <= commit_addr[32];
+      if (read_select[SelCommitLo]) begin
+        commit_hi <= commit_shown[32];
       end
-      if (paddr == RegRecordsLo) begin
+      if (read_select[SelRecordsLo]) begin
         records_hi <= record_count[63:32];
       end
-      if (paddr == RegLatSumLo) begin
+      if (read_select[SelLatSumLo]) begin
         lat_sum_hi <= latency_sum[63:32];
       end
     end
@@ -562,6 +649,7 @@ module eph_regs
       .scrub_pass(scrub_pass),
       .rmw_issue(rmw_issue),
       .ecc_corrected(ecc_corrected),
+      .ecc_corrected_add(ecc_corrected_add),
       .ecc_uncorrectable(ecc_uncorrectable),
       .scrub_passes(scrub_passes),
       .rmw_count(rmw_count)
@@ -573,12 +661,14 @@ module eph_regs
         .clk(clk),
         .rst_n(rst_n),
         .write_en(write_access),
+        .read_setup(read_setup),
         .addr(paddr),
         .write_data(pwdata),
         .read_data(ecc_read_data),
         .hit(ecc_hit),
         .read_only(ecc_read_only),
         .load(load_accept),
+        .counter_clear(counter_clear),
         .fill_accept(fill_accept),
         .cmd_fill(cmd_fill),
         .scrub_restart(scrub_restart),
@@ -596,6 +686,7 @@ module eph_regs
         .fill_busy(fill_busy),
         .fill_done(fill_done),
         .ecc_corrected(ecc_corrected),
+        .ecc_corrected_add(ecc_corrected_add),
         .ecc_uncorrectable(ecc_uncorrectable),
         .scrub_passes(scrub_passes),
         .rmw_count(rmw_count),
@@ -619,6 +710,7 @@ module eph_regs
         scrub_interval,
         scrub_wait,
         ecc_corrected,
+        ecc_corrected_add,
         ecc_uncorrectable,
         scrub_passes,
         rmw_count
