@@ -957,15 +957,20 @@ no longer corrected check-bit errors fired ``eph_ecc_single_corrected``.
 The error logs of the ECC register unit have a testbench of their own
 (``make test-unit-ecc-regs``, part of ``make test-unit``). It drives
 ``eph_ecc_regs`` with decode events and ECC_LOG_CLEAR writes, and after
-every cycle reads both logs through the unit's read multiplexer, which has
-no APB read stage in front of it. Directed cases take codewords into empty
+every cycle reads both logs as APB reads do, with a setup cycle that loads
+the unit's read selects and the value taken in the following cycle. Directed cases take codewords into empty
 logs, hold them against later ones, clear one log alone, clear each log and
 both in the cycle of a new codeword (one of them poisoned), and clear a log
-in the cycle after its take. 20,000 random cycles follow, with a clear of
+in the cycle after its take. A threshold case then steps the correctable
+count and writes ``ce_threshold``, and ``irq_corrected`` must be high in
+exactly the cycles whose edge takes the count, or the threshold, from below
+to at or above it (by a step, by a lower threshold, with an upper count bit
+set), and low after a clear or with a threshold of 0. 20,000 random cycles follow, with a clear of
 each log in one cycle of six and a codeword of each kind in one cycle of
 four. A log must hold the codeword of every cycle in which its valid bit was
 low or its clear was written, and ``irq_uncorrectable`` must be high in the
-cycle after each take of the uncorrectable log and low otherwise. Seeds 1 to
+cycle of each take of the uncorrectable log, so that IRQ_STATUS is set at
+the edge that loads the log, and low otherwise. Seeds 1 to
 3 run in CI, each in under a second, and seed 1 counts 621 takes in a
 clearing cycle. Two copies with a planted fault, built by hand on seed 1,
 failed it: the uncorrectable take gated by the old valid bit alone, and the

@@ -14,6 +14,7 @@ module tb_eph_ecc_regs;
   always @(posedge clk) cycle <= cycle + 1;
 
   logic write_en = 1'b0;
+  logic read_setup = 1'b0;
   logic [ApbAddrWidth-1:0] addr = '0;
   logic [31:0] write_data = '0;
   logic [31:0] read_data;
@@ -24,6 +25,9 @@ module tb_eph_ecc_regs;
   eph_ecc_cfg_t ecc_cfg;
   eph_ecc_inject_t inject;
   eph_ecc_event_t ecc_event = '0;
+  logic counter_clear = 1'b0;
+  logic [31:0] corrected = '0;
+  logic [3:0] corrected_add = '0;
   logic irq_uncorrectable;
   logic irq_corrected;
   logic irq_fill_done;
@@ -32,12 +36,14 @@ module tb_eph_ecc_regs;
       .clk(clk),
       .rst_n(rst_n),
       .write_en(write_en),
+      .read_setup(read_setup),
       .addr(addr),
       .write_data(write_data),
       .read_data(read_data),
       .hit(hit),
       .read_only(read_only),
       .load(1'b0),
+      .counter_clear(counter_clear),
       .fill_accept(1'b0),
       .cmd_fill(cmd_fill),
       .scrub_restart(scrub_restart),
@@ -54,7 +60,8 @@ module tb_eph_ecc_regs;
       .scrub_pos('0),
       .fill_busy(1'b0),
       .fill_done(1'b0),
-      .ecc_corrected('0),
+      .ecc_corrected(corrected),
+      .ecc_corrected_add(corrected_add),
       .ecc_uncorrectable('0),
       .scrub_passes('0),
       .rmw_count('0),
@@ -112,9 +119,13 @@ module tb_eph_ecc_regs;
     return found;
   endfunction
 
+  // setup phase, then the access phase's value before its closing edge
   task automatic read_reg(input logic [11:0] reg_addr, output logic [31:0] value);
     addr = reg_addr;
-    #0.01;
+    read_setup = 1'b1;
+    @(posedge clk);
+    #0.1;
+    read_setup = 1'b0;
     value = read_data;
   endtask
 
@@ -141,6 +152,8 @@ module tb_eph_ecc_regs;
   task automatic step(input logic [1:0] clear, input eph_ecc_event_t found, input string what);
     bit ce_take = found.ce_valid && (!ce_model.info[31] || clear[0]);
     bit ue_take = found.ue_valid && (!ue_model.info[31] || clear[1]);
+    logic irq_in_take;
+    logic corrected_in_take;
 
     write_en = clear != '0;
     addr = RegEccLogClear;
@@ -148,6 +161,10 @@ module tb_eph_ecc_regs;
     ecc_event = found;
     if (ue_take && clear[1] && ue_model.info[31]) takes_in_clear++;
 
+    // the cause is high in the take cycle, so IRQ_STATUS is set at the same edge as the log
+    #0.01;
+    irq_in_take = irq_uncorrectable;
+    corrected_in_take = irq_corrected;
     @(posedge clk);
     #0.1;
     write_en = 1'b0;
@@ -159,9 +176,9 @@ module tb_eph_ecc_regs;
     if (ue_take) ue_model = ue_entry(found);
     else if (clear[1]) ue_model = '{default: '0};
 
-    check(irq_uncorrectable == ue_take,
-          $sformatf("%s: irq_uncorrectable %0b after a cycle whose take was %0b", what, irq_uncorrectable, ue_take));
-    check(!irq_corrected, $sformatf("%s: irq_corrected with ce_threshold 0", what));
+    check(irq_in_take == ue_take,
+          $sformatf("%s: irq_uncorrectable %0b in a cycle whose take was %0b", what, irq_in_take, ue_take));
+    check(!corrected_in_take, $sformatf("%s: irq_corrected with ce_threshold 0", what));
     check_logs(what);
   endtask
 
@@ -234,6 +251,44 @@ module tb_eph_ecc_regs;
     idle(2, "after the clear");
   endtask
 
+  // One cycle of the counter as eph_counters drives it, with an optional ECC_CTRL write of the
+  // threshold. irq_corrected must be high in exactly the cycle whose edge takes the count or the
+  // threshold from below to at or above it.
+  task automatic threshold_step(input logic [31:0] count, input logic [3:0] add, input logic clear,
+                                input int threshold, input bit expected, input string what);
+    logic seen;
+    corrected = count;
+    corrected_add = add;
+    counter_clear = clear;
+    write_en = threshold >= 0;
+    addr = RegEccCtrl;
+    write_data = {16'(threshold), 14'd0, 2'b01};
+    #0.01;
+    seen = irq_corrected;
+    @(posedge clk);
+    #0.1;
+    write_en = 1'b0;
+    write_data = '0;
+    counter_clear = 1'b0;
+    check(seen == expected, $sformatf("%s: irq_corrected %0b, expected %0b", what, seen, expected));
+  endtask
+
+  task automatic case_threshold();
+    threshold_step(0, 0, 0, 10, 0, "threshold written above the count");
+    threshold_step(7, 2, 0, -1, 0, "count steps to 9");
+    threshold_step(9, 1, 0, -1, 1, "count steps to the threshold");
+    threshold_step(10, 4, 0, -1, 0, "count past the threshold");
+    threshold_step(14, 0, 0, 20, 0, "threshold raised above the count");
+    threshold_step(14, 0, 0, 12, 1, "threshold lowered to the count");
+    threshold_step(14, 0, 1, -1, 0, "counter cleared");
+    threshold_step(0, 0, 0, -1, 0, "after the clear");
+    threshold_step(32'h0001_0000, 0, 0, -1, 1, "count with an upper bit set");
+    threshold_step(32'h0001_0000, 3, 0, 0, 0, "threshold written to 0");
+    threshold_step(32'hffff_fff0, 8, 0, 16'hffff, 1, "threshold written under a large count");
+    threshold_step(0, 0, 1, 0, 0, "back to rest");
+    corrected = '0;
+  endtask
+
   task automatic case_random(input int cycles);
     for (int i = 0; i < cycles; i++) begin
       logic [1:0] clear = {$urandom_range(0, 5) == 0, $urandom_range(0, 5) == 0};
@@ -255,6 +310,7 @@ module tb_eph_ecc_regs;
     case_clear_alone();
     case_take_in_clear();
     case_clear_after_take();
+    case_threshold();
     case_random(20_000);
     $display("uncorrectable takes in a clearing cycle: %0d", takes_in_clear);
     check(takes_in_clear > 0, "no take in a clearing cycle");
