@@ -958,6 +958,60 @@ FIFO. Read data is reassembled into lines in RD order and written into the
 return buffer. The return buffer has one write port, and DFI read data has
 priority over forwarding copies.
 
+Registers
+---------
+
+An APB read is decoded in its setup phase. The edge that ends the setup
+phase loads a one-hot select for each register that hardware changes, and
+loads the value of each register that only an APB write changes (the init
+table, the staging set, IRQ_ENABLE, CMD_ERROR, ECC_CTRL and the check and
+beat fields of ECC_INJECT). In the access phase ``apb_prdata`` is that value
+ORed with the selected flop outputs and gated by the access phase, so a read
+returns the value from before the edge that ends its access phase with zero
+wait states. The table and staging multiplexers stay off the path to the
+port. The select and value flops have no reset, because every read loads
+them in its setup phase, also when that phase falls in reset. A ``_LO`` read
+latches its ``_HI`` word at the edge that ends its access phase, from the
+same flops that the ``_LO`` word returns. The commit pointer passes through
+one more register before COMMIT_LO and COMMIT_HI, so that a read covers the
+bursts passed up to four cycles before its access phase.
+
+An IRQ_STATUS bit is set at the edge that follows a cycle with its cause
+high, and a clearing write at the same edge loses. ECC_UNCORRECTABLE is
+caused by the uncorrectable log's take, so it is set at the edge that loads
+the log. ECC_CORRECTED compares the count and the threshold that the next
+edge loads, so it is set at the edge of the crossing step or ECC_CTRL write.
+The other causes are registered pulses from their units. The table gives
+the edge at which each bit is set, as read from the RTL.
+
+.. list-table:: Interrupt set timing
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Bit
+     - Set at
+   * - TRIGGER
+     - one cycle after the capture state moves to Triggered, with
+       STATE.TRIGGER_SEEN
+   * - CAPTURE_DONE
+     - one cycle after the capture state moves to Done
+   * - LOSS
+     - three cycles after the edge that ends the cycle of the first dropped
+       record, with STATE.LOSS
+   * - ORDER_ERROR
+     - two cycles after the edge that ends the cycle of the record, with
+       STATE.ORDER_ERROR
+   * - INIT_DONE
+     - one cycle after INIT_BUSY falls and INIT_DONE is set
+   * - UPDATE_TIMEOUT
+     - one cycle after the update unit registers the timeout
+   * - ECC_UNCORRECTABLE
+     - the edge at which the uncorrectable log takes the codeword
+   * - ECC_CORRECTED
+     - the edge at which ECC_CORRECTED or ``ce_threshold`` crosses
+   * - FILL_DONE
+     - one cycle after ECC_STATUS.FILL_BUSY falls, with ECC_STATUS.FILL_DONE
+
 RAMs
 ----
 
