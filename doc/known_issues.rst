@@ -49,20 +49,20 @@ Failing tests and missed targets
        write-back mark of freed write queue entries, which keep it until
        the entry is taken again. Every reader of the mark masks it with the
        entry's pending or occupied bit, so the assertion now counts pending
-       entries only, and ecc_scrub_host_bank_dense passes. ecc_log_order fails on
-       its register reads, not on the log. Its ECC_UE_INFO sweep expects a
-       read to return the log from before the access edge, and so places
-       the take 4 cycles after the first read data, where the log takes
-       the codeword at 3 (register read timing, below). IRQ_STATUS is set
-       one cycle after the take, at 4, so the sweep's interrupt check
-       agrees with the late figure. On seed 1 the clears up to 3, cycle 3
-       included, left the new codeword in the log with the interrupt, and
-       the clear at 4 came after the take and left the log empty, as the
-       interface requires. ``tb_eph_ecc_regs`` checks a codeword found in
-       the cycle of its clear at the unit's ports. The test can pass only
-       when the read timing matches the interface and IRQ_STATUS is set in
-       the take cycle, or when the test allows for both. ecc_scrub_host_bank
-       and ecc_log_order are in ``dv/tests/known_failing.txt``.
+       entries only, and ecc_scrub_host_bank_dense passes. After the
+       register read change below, seed 1 of ecc_scrub_host_bank passed
+       with its slowest read at 734 cycles, so the miss depends on how the
+       load falls against the scrub. It stays in
+       ``dv/tests/known_failing.txt`` until the miss is analysed.
+   * - update_on_capture_refresh
+     - The test needs at least two PHY updates requested while a REFsb of
+       capture's bank index runs, one every 5,000 cycles at most. On seed 1
+       only one update met such a REFsb (cycle 19,672), where the same
+       testbench on the RTL before the register read change had two (cycles
+       4,323 and 19,671). The change moves the results of the test's
+       register polls by a cycle, which shifts the run. Seeds 2 to 4 gave
+       exactly two each, so the case is marginal at this length. The test
+       is listed in ``dv/tests/known_failing.txt``.
 
 Weaknesses found
 ----------------
@@ -73,14 +73,21 @@ Weaknesses found
 
    * - Item
      - Reason
-   * - register read timing
-     - A register read returns the value from before the clock edge that
-       ends its setup phase, one cycle earlier than the interface's APB
-       section says. Read data is registered in the setup phase to keep the
-       table and counter multiplexers off the path from PADDR to PRDATA.
-       Either the interface text or the read path must change.
-       IRQ_STATUS.ECC_UNCORRECTABLE is set one cycle after the log takes
-       its codeword, through the register stage of ``irq_uncorrectable``.
+   * - interrupt set timing
+     - Seven IRQ_STATUS bits are set later than the edge of the event they
+       report, because their causes arrive as registered pulses from other
+       units. TRIGGER, CAPTURE_DONE, INIT_DONE and FILL_DONE are one cycle
+       late, ORDER_ERROR two cycles and LOSS three cycles after the cycle of
+       the record. UPDATE_TIMEOUT is set one cycle after the update unit
+       registers the timeout, and that unit's own cycle was not compared
+       with r + ``phyupd_limit``. STATE.TRIGGER_SEEN, STATE.LOSS,
+       STATE.ORDER_ERROR and ECC_STATUS.FILL_DONE are set with their
+       interrupt, so they are late by the same amount. The architecture's
+       register section lists each bit. This was read from the RTL and has
+       not been measured by a test. Setting them at the event's edge
+       needs the trace buffer, the ingress lanes, the init player, the
+       update unit and the fill unit to send their next-state condition
+       instead of a registered pulse.
    * - return order in the latency budget
      - R data returns in AR order across all IDs, so every read accepted
        after a slow read waits for its data, which zero_loss prints as the

@@ -682,13 +682,12 @@ The review tests ran on a build of the worktree with the results below.
        first read-modify-write's WR in 3,097 and the fifth chunk's B in
        3,106. All five reads beside their chunks returned the old line.
    * - ecc_log_order
-     - failed. The ECC_UE_INFO reads put the take 4 cycles after the first
-       read data, and IRQ_STATUS is set at 4. The log itself takes the
-       codeword at 3, because register reads return the value from before
-       the setup edge (see known issues). The 13 clears up to 3 left the
-       new codeword in the log and raised ``irq``, and the clear at 4 left
-       the log empty. The two-line reads (3 with both lines in one decode
-       cycle) and the counter case passed.
+     - passed. The ECC_UE_INFO reads put the take 3 cycles after the first
+       read data, and IRQ_STATUS is set at 3. 13 of the 28 clears came up
+       to the take, one of them in its cycle, and left the new codeword in
+       the log with ``irq``. The later clears left the log empty. The
+       two-line reads (3 with both lines in one decode cycle) and the
+       counter case passed.
    * - ecc_scrub_host_bank
      - failed. Three reads took 1,052, 1,042 and 1,038 cycles, none in the
        scrub's bank index (870 at most there). The block's assertion
