@@ -379,6 +379,27 @@ listed in the known issues.
        until an init table that starts with SRX or PDX, and a host read
        after it returns the line
      - reset in self-refresh and in power-down
+   * - apb_read_timing
+     - HOST_READS, LAT_MAX and LAT_SUM_LO with the R handshake held to the
+       setup or the access cycle of a read, ROW_HITS read back to back
+       under 24 row-hit RDs, ORDER_ERRORS under a run of order errors and
+       ORDER_STREAMS against one, STATE.LOSS, LOSS_TOTAL and LOSS_STREAM
+       through a loss episode, and STATE (Stopping to Done, WRITES_BUSY)
+       against the last data phase of the half burst written at DISARM.
+       Every read is compared with the port events of the cycles before its
+       access phase (below), and every register must have met an event in
+       the setup cycle and one in the access cycle of some read
+     - none
+   * - apb_hi_latch
+     - ``_HI`` reads of the five pairs without a ``_LO`` read return 0 after
+       reset, also once every pointer has bit 32 set, each ``_LO`` latches
+       its own ``_HI`` only, and a second reset empties the latches. Then
+       COMMIT_LO and COMMIT_HI are read in pairs for 12,000 cycles on a
+       128-burst buffer across 2^32: no pair lies outside the buffer, at
+       least two crossings fall in the setup cycle and two in the access
+       cycle of a ``_LO`` read, and a ``_HI`` read 24 cycles later returns
+       the latch after the pointer has crossed
+     - none
 
 Every read service test above (refresh_requested_read to update_in_batch)
 also runs the zero-loss streams with one stream at skew 512, and checks no
@@ -434,6 +455,56 @@ the 24-cycle idle bound, outside a PHY update and the 16 cycles after it.
 The capture backlog is the records that every stream's bound has released
 to the merger, in bursts, less the WRs issued, which the DFI trace module
 counts in every run.
+
+Register access timing
+~~~~~~~~~~~~~~~~~~~~~~
+
+A register takes a port event of cycle ``c`` on the edge that ends cycle
+``c``, so the event shows from cycle ``c + 1``. A read whose access phase is
+in cycle ``A`` must return every event of the cycles up to ``A - 1`` and none
+of cycle ``A``. A read that returns the value of its setup cycle misses an
+event of cycle ``A - 1``, and a late one shows an event of cycle ``A``. The
+interface gives no other lag for these registers. The committed pointer has
+its own lag of four cycles, which r3_window checks.
+
+.. list-table:: Events behind the registers
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Register or bit
+     - Event and its cycle
+   * - HOST_READS, LAT_MAX, LAT_SUM
+     - R handshake of a single-beat burst answered OKAY, with the latency
+       from its AR handshake
+   * - ROW_HITS
+     - RD to a row opened before the read's AR, with no other command on
+       its bank or bank index in the run
+   * - ORDER_ERRORS, ORDER_STREAMS, IRQ ORDER_ERROR
+     - the cycle the record is presented with its valid
+   * - LOSS_TOTAL, LOSS_STREAM
+     - each dropped record, in the cycle it is presented
+   * - STATE.LOSS, IRQ LOSS
+     - the first dropped record of an episode. The streams' bounds are held,
+       so every later record is dropped too and the first one follows from
+       the final LOSS_STREAM count
+   * - STATE Done and WRITES_BUSY low, IRQ CAPTURE_DONE
+     - the last write data phase of the half burst that DISARM leaves
+   * - IRQ UPDATE_TIMEOUT
+     - cycle ``r + phyupd_limit``, with the ack high in no cycle up to it
+   * - IRQ INIT_DONE
+     - taken from ``irq``, and checked not to show before the cycle that
+       holds the end of the last wait
+   * - IRQ ECC_UNCORRECTABLE, ECC_CORRECTED
+     - the cycle the log takes the codeword, found from ECC_LOG_CLEAR writes
+       alone. The count of the codeword is taken to step in that cycle
+   * - IRQ FILL_DONE
+     - the last write data phase of the fill's only WR
+
+A clearing write to IRQ_STATUS whose access phase is in cycle ``W`` leaves
+the bit set for ``W <= E``, where ``E`` is the event cycle, and clears it for
+``W > E``. ``irq`` is high from cycle ``E + 1``, and with ``W > E`` it falls in
+cycle ``W + 1``. Each sweep must place a clear one cycle before, in and one
+cycle after its event.
 
 ECC build
 ---------
@@ -706,7 +777,8 @@ The review tests ran on a build of the worktree with the results below.
 
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
-writes_busy_host, full_capture, host_upload and random_traffic unchanged. partial_write_order
+writes_busy_host, full_capture, host_upload, random_traffic, apb_read_timing
+and apb_hi_latch unchanged. partial_write_order
 is left out, because it waits for the B of a second partial write to a line
 while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of

@@ -12,6 +12,7 @@
 `include "capture/stream_end_cases.svh"
 `include "capture/loss_cases.svh"
 `include "capture/read_service_cases.svh"
+`include "capture/register_timing.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -44,5 +45,7 @@
   `EPH_TEST(refsb_at_phase_start)
   `EPH_TEST(phase_cut)
   `EPH_TEST(update_in_batch)
+  `EPH_TEST(apb_read_timing)
+  `EPH_TEST(apb_hi_latch)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);
