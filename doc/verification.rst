@@ -400,6 +400,12 @@ listed in the known issues.
        cycle of a ``_LO`` read, and a ``_HI`` read 24 cycles later returns
        the latch after the pointer has crossed
      - none
+   * - irq_set_timing
+     - INIT_DONE, UPDATE_TIMEOUT, ORDER_ERROR, LOSS and CAPTURE_DONE, each
+       with a clearing write swept over the event cycle (below), the bit
+       read back and ``irq`` watched in every cycle. INIT_DONE runs after a
+       reset per trial, with STATE read in the event cycle and the next
+     - clear one cycle before, in and after the event
 
 Every read service test above (refresh_requested_read to update_in_batch)
 also runs the zero-loss streams with one stream at skew 512, and checks no
@@ -721,6 +727,12 @@ then compare DRAM codeword by codeword.
        and 400 cycles into self-refresh: first R beat within 56 and 239
        cycles, one PDX or SRX each, data and counts from the model, LAT_MAX
        equal to the slowest, and the entry counters
+   * - ecc_irq_timing
+     - the take cycle of each log from twelve ECC_LOG_CLEAR writes, then
+       ECC_UNCORRECTABLE and ECC_CORRECTED (``ce_threshold`` 1, counter
+       cleared) with seven clearing writes swept over that cycle, a write of
+       ``ce_threshold`` down to the count raising ``irq`` in the next cycle,
+       and FILL_DONE of a one-line fill swept over its last data phase
 
 reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that
@@ -777,8 +789,8 @@ The review tests ran on a build of the worktree with the results below.
 
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
-writes_busy_host, full_capture, host_upload, random_traffic, apb_read_timing
-and apb_hi_latch unchanged. partial_write_order
+writes_busy_host, full_capture, host_upload, random_traffic, apb_read_timing,
+apb_hi_latch and irq_set_timing unchanged. partial_write_order
 is left out, because it waits for the B of a second partial write to a line
 while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of

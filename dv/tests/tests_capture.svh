@@ -13,6 +13,7 @@
 `include "capture/loss_cases.svh"
 `include "capture/read_service_cases.svh"
 `include "capture/register_timing.svh"
+`include "capture/irq_timing.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -47,5 +48,6 @@
   `EPH_TEST(update_in_batch)
   `EPH_TEST(apb_read_timing)
   `EPH_TEST(apb_hi_latch)
+  `EPH_TEST(irq_set_timing)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);

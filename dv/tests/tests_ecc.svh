@@ -9,6 +9,7 @@
 `include "ecc/line_cases.svh"
 `include "ecc/rmw_wait_cases.svh"
 `include "ecc/review_cases.svh"
+`include "ecc/irq_timing.svh"
 
   `EPH_TEST(ecc_registers)
   `EPH_TEST(ecc_host_corrected)
@@ -61,3 +62,4 @@
   `EPH_TEST(ecc_log_order)
   `EPH_TEST(ecc_rmw_capture_scrub)
   `EPH_TEST(ecc_power_bounds)
+  `EPH_TEST(ecc_irq_timing)
