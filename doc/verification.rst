@@ -406,6 +406,15 @@ listed in the known issues.
        read back and ``irq`` watched in every cycle. INIT_DONE runs after a
        reset per trial, with STATE read in the event cycle and the next
      - clear one cycle before, in and after the event
+   * - apb_locked_writes
+     - writes to read-only registers and unaligned offsets refused with
+       CMD_ERROR unchanged, write-only registers read 0, IRQ_ENABLE bits
+       of the other build, IRQ_STATUS writes that clear no set bit, and the
+       commands and staging, INIT_LEN and INIT_TABLE writes refused while a
+       table plays and in Armed, Triggered, Stopping (held by a PHY update)
+       and Done, each refusal leaving STATE as it was, and an accepted
+       command clearing CMD_ERROR
+     - none
 
 Every read service test above (refresh_requested_read to update_in_batch)
 also runs the zero-loss streams with one stream at skew 512, and checks no
@@ -790,8 +799,8 @@ The review tests ran on a build of the worktree with the results below.
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
 writes_busy_host, full_capture, host_upload, random_traffic, apb_read_timing,
-apb_hi_latch and irq_set_timing unchanged. partial_write_order
-is left out, because it waits for the B of a second partial write to a line
+apb_hi_latch, irq_set_timing and apb_locked_writes unchanged.
+partial_write_order is left out, because it waits for the B of a second partial write to a line
 while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of
 the ECC build are in their own files of ``dv/tests/ecc``.

@@ -14,6 +14,7 @@
 `include "capture/read_service_cases.svh"
 `include "capture/register_timing.svh"
 `include "capture/irq_timing.svh"
+`include "capture/lock_cases.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -49,5 +50,6 @@
   `EPH_TEST(apb_read_timing)
   `EPH_TEST(apb_hi_latch)
   `EPH_TEST(irq_set_timing)
+  `EPH_TEST(apb_locked_writes)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);
