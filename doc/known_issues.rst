@@ -63,6 +63,30 @@ Failing tests and missed targets
        when the read timing matches the interface and IRQ_STATUS is set in
        the take cycle, or when the test allows for both. ecc_scrub_host_bank
        and ecc_log_order are in ``dv/tests/known_failing.txt``.
+   * - register and interrupt timing
+     - apb_read_timing, irq_set_timing and ecc_irq_timing fail on both
+       builds, partly through the register read timing below. They compare
+       every read with the port events of the cycles before its access
+       phase, and every interrupt bit with a clearing write swept over its
+       event cycle (verification plan, register access timing). On seed 1
+       a read in cycle ``A`` shows the events of cycles up to ``A - 3`` for
+       ROW_HITS, ``A - 4`` or earlier for HOST_READS and LAT_SUM, ``A - 5``
+       for ORDER_ERRORS, STATE.LOSS and Done, and ``A - 6`` for LOSS_TOTAL
+       and LOSS_STREAM, where ``A - 1`` is required. LAT_MAX is on time.
+       STATE still shows Armed two cycles after the access phase of a
+       DISARM, and WRITES_BUSY falls before the state reaches Done.
+       IRQ_STATUS is set one cycle after its event for UPDATE_TIMEOUT
+       (counted from ``r + phyupd_limit``), ECC_UNCORRECTABLE and
+       FILL_DONE, two cycles after for ORDER_ERROR, three for LOSS and
+       ECC_CORRECTED, and four for CAPTURE_DONE. A write of
+       ``ce_threshold`` down to the count raises ``irq`` three cycles after
+       its access phase instead of in the next cycle. The interface names
+       the cycle for STATE.LOSS, IRQ_LOSS, ECC_UNCORRECTABLE and the bits set
+       on leaving the DFI.
+       For the counters, ORDER_ERROR, UPDATE_TIMEOUT and ECC_CORRECTED the
+       tests take the event's own cycle, so either the design or the
+       interface text must change. INIT_DONE, the ``_LO``/``_HI`` latches
+       and the refusals pass.
 
 Weaknesses found
 ----------------
@@ -81,6 +105,17 @@ Weaknesses found
        Either the interface text or the read path must change.
        IRQ_STATUS.ECC_UNCORRECTABLE is set one cycle after the log takes
        its codeword, through the register stage of ``irq_uncorrectable``.
+   * - ECC_CORRECTED step
+     - ecc_irq_timing takes the cycle in which ECC_CORRECTED counts a
+       codeword to be the cycle in which the correctable log takes it,
+       because both act on a codeword found. The counter's own step was not
+       measured, so a design that counts three cycles after the take and
+       raises the bit with the count would show the same failure.
+   * - registers whose timing is not tested
+     - RECORDS, OLDEST and TRIG_ADDR change on hand-over to the write queue,
+       which no port shows, so no test places one of their changes in a read's
+       setup or access cycle. PHY_READY, INIT_BUSY, POWER, TRIGGER_SEEN and
+       the TRIGGER interrupt are not timed either.
    * - return order in the latency budget
      - R data returns in AR order across all IDs, so every read accepted
        after a slow read waits for its data, which zero_loss prints as the
