@@ -379,6 +379,42 @@ listed in the known issues.
        until an init table that starts with SRX or PDX, and a host read
        after it returns the line
      - reset in self-refresh and in power-down
+   * - apb_read_timing
+     - HOST_READS, LAT_MAX and LAT_SUM_LO with the R handshake held to the
+       setup or the access cycle of a read, ROW_HITS read back to back
+       under 24 row-hit RDs, ORDER_ERRORS under a run of order errors and
+       ORDER_STREAMS against one, STATE.LOSS, LOSS_TOTAL and LOSS_STREAM
+       through a loss episode, and STATE (Stopping to Done, WRITES_BUSY)
+       against the last data phase of the half burst written at DISARM.
+       Every read is compared with the port events of the cycles before its
+       access phase (below), and every register must have met an event in
+       the setup cycle and one in the access cycle of some read
+     - none
+   * - apb_hi_latch
+     - ``_HI`` reads of the five pairs without a ``_LO`` read return 0 after
+       reset, also once every pointer has bit 32 set, each ``_LO`` latches
+       its own ``_HI`` only, and a second reset empties the latches. Then
+       COMMIT_LO and COMMIT_HI are read in pairs for 12,000 cycles on a
+       128-burst buffer across 2^32: no pair lies outside the buffer, at
+       least two crossings fall in the setup cycle and two in the access
+       cycle of a ``_LO`` read, and a ``_HI`` read 24 cycles later returns
+       the latch after the pointer has crossed
+     - none
+   * - irq_set_timing
+     - INIT_DONE, UPDATE_TIMEOUT, ORDER_ERROR, LOSS and CAPTURE_DONE, each
+       with a clearing write swept over the event cycle (below), the bit
+       read back and ``irq`` watched in every cycle. INIT_DONE runs after a
+       reset per trial, with STATE read in the event cycle and the next
+     - clear one cycle before, in and after the event
+   * - apb_locked_writes
+     - writes to read-only registers and unaligned offsets refused with
+       CMD_ERROR unchanged, write-only registers read 0, IRQ_ENABLE bits
+       of the other build, IRQ_STATUS writes that clear no set bit, and the
+       commands and staging, INIT_LEN and INIT_TABLE writes refused while a
+       table plays and in Armed, Triggered, Stopping (held by a PHY update)
+       and Done, each refusal leaving STATE as it was, and an accepted
+       command clearing CMD_ERROR
+     - none
 
 Every read service test above (refresh_requested_read to update_in_batch)
 also runs the zero-loss streams with one stream at skew 512, and checks no
@@ -434,6 +470,56 @@ the 24-cycle idle bound, outside a PHY update and the 16 cycles after it.
 The capture backlog is the records that every stream's bound has released
 to the merger, in bursts, less the WRs issued, which the DFI trace module
 counts in every run.
+
+Register access timing
+~~~~~~~~~~~~~~~~~~~~~~
+
+A register takes a port event of cycle ``c`` on the edge that ends cycle
+``c``, so the event shows from cycle ``c + 1``. A read whose access phase is
+in cycle ``A`` must return every event of the cycles up to ``A - 1`` and none
+of cycle ``A``. A read that returns the value of its setup cycle misses an
+event of cycle ``A - 1``, and a late one shows an event of cycle ``A``. The
+interface gives no other lag for these registers. The committed pointer has
+its own lag of four cycles, which r3_window checks.
+
+.. list-table:: Events behind the registers
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Register or bit
+     - Event and its cycle
+   * - HOST_READS, LAT_MAX, LAT_SUM
+     - R handshake of a single-beat burst answered OKAY, with the latency
+       from its AR handshake
+   * - ROW_HITS
+     - RD to a row opened before the read's AR, with no other command on
+       its bank or bank index in the run
+   * - ORDER_ERRORS, ORDER_STREAMS, IRQ ORDER_ERROR
+     - the cycle the record is presented with its valid
+   * - LOSS_TOTAL, LOSS_STREAM
+     - each dropped record, in the cycle it is presented
+   * - STATE.LOSS, IRQ LOSS
+     - the first dropped record of an episode. The streams' bounds are held,
+       so every later record is dropped too and the first one follows from
+       the final LOSS_STREAM count
+   * - STATE Done and WRITES_BUSY low, IRQ CAPTURE_DONE
+     - the last write data phase of the half burst that DISARM leaves
+   * - IRQ UPDATE_TIMEOUT
+     - cycle ``r + phyupd_limit``, with the ack high in no cycle up to it
+   * - IRQ INIT_DONE
+     - taken from ``irq``, and checked not to show before the cycle that
+       holds the end of the last wait
+   * - IRQ ECC_UNCORRECTABLE, ECC_CORRECTED
+     - the cycle the log takes the codeword, found from ECC_LOG_CLEAR writes
+       alone. The count of the codeword is taken to step in that cycle
+   * - IRQ FILL_DONE
+     - the last write data phase of the fill's only WR
+
+A clearing write to IRQ_STATUS whose access phase is in cycle ``W`` leaves
+the bit set for ``W <= E``, where ``E`` is the event cycle, and clears it for
+``W > E``. ``irq`` is high from cycle ``E + 1``, and with ``W > E`` it falls in
+cycle ``W + 1``. Each sweep must place a clear one cycle before, in and one
+cycle after its event.
 
 ECC build
 ---------
@@ -695,6 +781,12 @@ then compare DRAM codeword by codeword.
        at the second edge after the release, AR and AW accepted within two
        cycles and answered SLVERR with zero data, and every register at its
        reset value
+   * - ecc_irq_timing
+     - the take cycle of each log from twelve ECC_LOG_CLEAR writes, then
+       ECC_UNCORRECTABLE and ECC_CORRECTED (``ce_threshold`` 1, counter
+       cleared) with seven clearing writes swept over that cycle, a write of
+       ``ce_threshold`` down to the count raising ``irq`` in the next cycle,
+       and FILL_DONE of a one-line fill swept over its last data phase
 
 reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that
@@ -787,7 +879,8 @@ ECC testbench from the commit that added them.
 
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
-writes_busy_host, full_capture, host_upload, random_traffic and the reset
+writes_busy_host, full_capture, host_upload, random_traffic, apb_read_timing,
+apb_hi_latch, irq_set_timing, apb_locked_writes and the reset
 tests reset_state, reset_midtraffic, reset_triggered, reset_stopping,
 reset_done, reset_in_pd and reset_in_sr unchanged. partial_write_order
 is left out, because it waits for the B of a second partial write to a line

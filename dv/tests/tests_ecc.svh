@@ -12,6 +12,7 @@
 `include "ecc/status_cases.svh"
 `include "ecc/scrub_restart_cases.svh"
 `include "ecc/reset_alone_cases.svh"
+`include "ecc/irq_timing.svh"
 
   `EPH_TEST(ecc_registers)
   `EPH_TEST(ecc_host_corrected)
@@ -72,3 +73,4 @@
   `EPH_TEST(scrub_self_refresh)
   `EPH_TEST(scrub_capture_wrap_count)
   `EPH_TEST(ecc_reset_idle)
+  `EPH_TEST(ecc_irq_timing)
