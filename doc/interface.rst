@@ -468,8 +468,8 @@ into the FIFO, and a record arriving in that same cycle is kept in a
 one-record holding register and enters the FIFO behind the marker. So a
 stream's stored sequence is its accepted records in arrival order with one
 marker in place of each episode. Dropped records are counted in
-``LOSS_STREAM(n)`` and ``LOSS_TOTAL``, ``STATE.LOSS`` is set and
-``IRQ_LOSS`` is raised in the cycle the episode starts.
+``LOSS_STREAM(n)`` and ``LOSS_TOTAL``, and they set ``STATE.LOSS`` and
+``IRQ_LOSS``, with the delays given in `Status timing`_.
 
 A marker is ordered by its timestamp like any record. While a marker is
 pending, the stream's merge bound is held at the first dropped timestamp.
@@ -532,8 +532,8 @@ to Triggered. Capture stops when exactly ``post_count`` records have been
 stored after the trigger record, and the state moves to Stopping, then to
 Done when the last capture write's data has left the DFI. DISARM in Armed or
 Triggered stops capture in the same way and also ends in Done.
-``IRQ_TRIGGER`` is raised with the trigger and ``IRQ_CAPTURE_DONE`` on entry
-to Done.
+``IRQ_TRIGGER`` is raised by the trigger and ``IRQ_CAPTURE_DONE`` by the entry
+to Done, with the delays given in `Status timing`_.
 
 ARM
 ~~~
@@ -850,10 +850,10 @@ TRIGGER_SEEN is set with the trigger record until the next ARM. POWER is 0
 while the bus is active, 1 in power-down, 2 in self-refresh, and 3 while it
 enters or leaves either state.
 
-An interrupt status bit is set by its event and cleared by writing 1. An event
-in the same cycle as the clearing write wins. ``irq`` follows the registers
-in the same cycle. ECC_UNCORRECTABLE is set when the uncorrectable log takes
-a codeword. ECC_CORRECTED is set once each time the counter ECC_CORRECTED
+An interrupt status bit is set by its event and cleared by writing 1. The
+cycles in which an event is seen, a clearing write acts and ``irq`` changes
+are given in `Status timing`_. ECC_UNCORRECTABLE is set when the
+uncorrectable log takes a codeword. ECC_CORRECTED is set once each time the counter ECC_CORRECTED
 goes from below ``ce_threshold`` to at or above it, by counting or by a
 write of ``ce_threshold``, and never while ``ce_threshold`` is 0.
 FILL_DONE is set when the last write of a fill has left the DFI.
@@ -1221,6 +1221,176 @@ of a read-modify-write and 2 for a scrub read, and poisoned is set for a
 codeword with the poison syndrome. COUNTER_CLEAR does not clear the logs.
 ECC_STATUS.FILL_DONE is set when a fill ends and cleared by the next
 accepted FILL.
+
+Status timing
+~~~~~~~~~~~~~
+
+An event reaches its register through the pipeline stages between the port
+and the register, so a status field, counter, log or interrupt bit shows it a
+fixed number of cycles ``d`` after the event is seen at a port. The events
+without a fixed delay are described after the table. A read whose access
+phase is in cycle ``A`` shows the events of cycles up to ``A - d`` and none
+later. For an event in cycle ``p``, an interrupt bit is
+set on the edge that ends cycle ``p + d - 1`` (its set cycle), and the bit
+and ``irq`` are first high in cycle ``p + d``. Where the register shows a
+level that falls, such as a busy bit, ``d`` applies to the fall.
+
+.. list-table:: Status delays
+   :header-rows: 1
+   :widths: 34 52 14
+
+   * - Register or bit
+     - Event in cycle ``p``
+     - ``d``
+   * - TIMING_LOADED, CMD_ERROR, IRQ_ENABLE, ECC_CTRL, ECC_INJECT
+     - access phase of the APB write
+     - 1
+   * - STATE capture state after ARM or DISARM, STATE.LOSS and ORDER_ERROR
+       cleared by ARM, RECORDS, OLDEST and TRIG_ADDR reset by ARM
+     - access phase of the accepted CMD write
+     - 2
+   * - COMMIT reset by ARM
+     - access phase of the accepted CMD write
+     - 3
+   * - STATE.TRIGGER_SEEN cleared by ARM
+     - access phase of the accepted CMD write
+     - 1
+   * - STATE.INIT_BUSY rising
+     - access phase of the RUN_INIT write, when the table starts at once
+     - 2
+   * - STATE.INIT_DONE, INIT_BUSY falling
+     - cycle ``E`` holding the last DRAM clock of the last entry's wait
+     - 1
+   * - IRQ_STATUS.INIT_DONE
+     - cycle ``E``
+     - 2
+   * - STATE.PHY_READY
+     - ``dfi_init_complete``
+     - 1
+   * - STATE.POWER to 1, 2 or 0
+     - PDE, SRE, PDX or SRX in a DFI command slot
+     - 1
+   * - PD_ENTRIES, SR_ENTRIES
+     - PDE or SRE in a DFI command slot
+     - 2
+   * - IRQ_STATUS.UPDATE_TIMEOUT
+     - cycle ``r + phyupd_limit`` without the ack
+     - 2
+   * - STATE.ORDER_ERROR, IRQ_STATUS.ORDER_ERROR
+     - order error record at the stream port
+     - 3
+   * - ORDER_ERRORS, ORDER_STREAMS
+     - order error record at the stream port
+     - 4
+   * - STATE.LOSS, IRQ_STATUS.LOSS
+     - dropped record at the stream port
+     - 4
+   * - LOSS_TOTAL, LOSS_STREAM(n)
+     - dropped record at the stream port
+     - 5
+   * - STATE capture state Triggered, TRIG_ADDR
+     - trigger record stored by the trace buffer
+     - 1
+   * - STATE.TRIGGER_SEEN, IRQ_STATUS.TRIGGER
+     - trigger record stored by the trace buffer
+     - 2
+   * - RECORDS, OLDEST
+     - burst handed to the write queue
+     - 1
+   * - COMMIT
+     - burst ``k`` passed, cycle ``s(k)``
+     - 4
+   * - STATE capture state Done
+     - last burst ``K`` of the capture passed, cycle ``s(K)``
+     - 4
+   * - IRQ_STATUS.CAPTURE_DONE
+     - cycle ``s(K)``
+     - 5
+   * - STATE.WRITES_BUSY falling after capture writes
+     - cycle ``s(K)``
+     - 3
+   * - STATE.WRITES_BUSY falling after other writes
+     - last write data phase on the DFI
+     - 1
+   * - ROW_HITS, ROW_MISSES, ROW_CONFLICTS
+     - RD or WR in a DFI command slot
+     - 2
+   * - HOST_READS, LAT_SUM, LAT_MAX
+     - R handshake of the burst's first beat, or of its last beat on the
+       ECC build
+     - 4
+   * - ECC_CE_ADDR, ECC_CE_INFO, ECC_UE_ADDR, ECC_UE_INFO,
+       IRQ_STATUS.ECC_UNCORRECTABLE (ECC build)
+     - ``dfi_rddata_valid`` phase carrying the codeword
+     - 4
+   * - ECC_CORRECTED, ECC_UNCORRECTABLE, IRQ_STATUS.ECC_CORRECTED by
+       counting (ECC build)
+     - ``dfi_rddata_valid`` phase carrying the codeword
+     - 5
+   * - IRQ_STATUS.ECC_CORRECTED by a threshold write (ECC build)
+     - access phase of the ECC_CTRL write
+     - 1
+   * - ECC_STATUS.FILL_BUSY rising, ECC_STATUS.FILL_DONE cleared (ECC build)
+     - access phase of the FILL write
+     - 1
+   * - ECC_STATUS.FILL_BUSY falling (ECC build)
+     - last data phase of the last fill write on the DFI
+     - 1
+   * - ECC_STATUS.FILL_DONE, IRQ_STATUS.FILL_DONE (ECC build)
+     - last data phase of the last fill write on the DFI
+     - 2
+   * - ECC_STATUS.INJECT_ARMED falling (ECC build)
+     - last data phase of the injected write on the DFI
+     - 1
+   * - RMW_COUNT (ECC build)
+     - WR of the read-modify-write in a DFI command slot
+     - 3
+
+The command pulses are taken one cycle after the access phase of the CMD
+write, which is why the capture state and INIT_BUSY have ``d`` = 2. A
+RUN_INIT accepted in a power state or during an update starts the table
+later, when the bus is active and the update has ended.
+
+For the last init table entry, with its command in slot ``s`` of DFI cycle
+``c`` and a wait of ``w`` DRAM clocks (1 when the wait is 0), ``E`` is
+``floor((4c + s + w - 1) / 4)``.
+
+``s(k)`` is the cycle in which the committed pointer passes burst ``k``, as
+defined under `Pointers`_. ``s(K)`` is the last capture data phase, unless
+the pointer, which passes one burst a cycle, is still passing bursts that
+completed out of order before it. A DISARM in cycle ``p`` with no capture
+write in flight and no record waiting for its partner shows Stopping in a
+read at ``p + 2`` only and Done from ``p + 3``, and IRQ_STATUS.CAPTURE_DONE
+is set from ``p + 4``.
+
+``r`` is the first cycle with ``dfi_phyupd_req`` high. A request that rises
+while a controller update is requested, or before its ``dfi_ctrlupd_ack``
+has dropped, starts its count when the update unit returns to idle, so
+UPDATE_TIMEOUT is set later by that wait.
+
+The trigger, RECORDS and OLDEST have no fixed delay from the stream ports. A
+record leaves the merger only after every other stream's head or heartbeat
+has passed it, so it is stored at least 6 cycles after it arrives, and later
+by as long as the other streams hold it. The store shows in the capture
+state and TRIG_ADDR one cycle later. A burst is handed to the write queue
+when the queue takes it and the commit window has room. SCRUB_POS,
+SCRUB_BUSY, SCRUB_PASSES and REF_MAX_POSTPONE follow the scrub and refresh
+units' own schedules and are not tied to a port event.
+
+A clearing write of IRQ_STATUS whose access phase is in cycle ``W`` clears
+the bits of events with ``p + d <= W``. It leaves set a bit whose set cycle
+is ``W`` or later, so a clearing write acts on exactly the events that a
+read in the same cycle shows. ``irq`` is high in every cycle in which an
+IRQ_STATUS bit and its IRQ_ENABLE bit are both set. It rises in cycle
+``p + d``, falls in cycle ``W + 1`` after a clearing write when no other
+enabled bit is set, and follows an IRQ_ENABLE write from ``W + 1``.
+
+A COUNTER_CLEAR whose access phase is in cycle ``W`` discards the counter
+events of cycles up to ``W - d + 2``, which is two cycles more than a read
+in ``W`` shows, and counts the events from ``W - d + 3`` on. Every counter
+it clears, and ORDER_STREAMS, reads 0 in cycle ``W + 1``. An ECC_LOG_CLEAR in cycle
+``W`` empties a log that holds a codeword of cycle ``W - 4`` or earlier, and
+a codeword of cycle ``W - 3`` is taken by the cleared log.
 
 Init, update and refresh
 ------------------------
