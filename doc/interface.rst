@@ -548,8 +548,10 @@ ARM is accepted only when all of these hold:
 
 An accepted ARM flushes the stream FIFOs, the holding registers, pending loss
 episodes and the records inside the merger. Heartbeat bounds are kept. A
-capture therefore contains only records that arrive at the ports from the
-cycle after the ARM write. ARM also clears the record count, the committed
+capture contains exactly the records that arrive at the ports from the
+second cycle after the ARM write's access phase, because the capture enable
+passes the command register and one stage more. Records presented in the
+cycle between are not captured and not counted as lost. ARM also clears the record count, the committed
 and oldest pointers, ``STATE.LOSS``, ``STATE.TRIGGER_SEEN`` and the trigger
 address.
 
