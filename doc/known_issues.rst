@@ -54,16 +54,6 @@ Failing tests and missed targets
        with its slowest read at 734 cycles, so the miss depends on how the
        load falls against the scrub. It stays in
        ``dv/tests/known_failing.txt`` until the miss is analysed.
-   * - ECC_CORRECTED crossing by a write of ``ce_threshold``
-     - ecc_ce_threshold_write counts two correctable codewords under a
-       ``ce_threshold`` of 5 and then writes the threshold down to 2. The
-       interface raises IRQ_STATUS.ECC_CORRECTED when the counter goes from
-       below the threshold to at or above it by counting or by a write of
-       the threshold. On seed 1 neither IRQ_STATUS nor ``irq`` was set
-       after the write (access phase in cycle 1145). The crossings by
-       counting in the same test raised it, and the writes that must not
-       raise it did not. Not analysed. The test is in
-       ``dv/tests/known_failing.txt``.
    * - update_on_capture_refresh
      - The test needs at least two PHY updates requested while a REFsb of
        capture's bank index runs, one every 5,000 cycles at most. On seed 1
