@@ -1,5 +1,5 @@
-  // Port events by cycle. An event of cycle c counts in a register from cycle c + 1, so a read whose
-  // access phase is in cycle A must show the events of cycles up to A - 1 and none of cycle A.
+  // Port events by cycle. A register with delay d shows an event of cycle c to a read whose access phase is in
+  // cycle c + d or later, and never to one in c + d - 1.
   bit port_watch = 0;
   longint port_record_cycle[$];
   int port_record_stream[$];
@@ -25,6 +25,9 @@
   longint port_phyupd_ack = -1;
   logic [DfiAddrWidth-1:0] port_init_addr = '0;
   longint port_init_clock = -1;
+  longint port_init_complete = -1;
+  longint port_power_cycle[$];
+  logic [1:0] port_power_value[$];
 
   // bank events: a bank id, -1 for every bank, or -2 - k for the REFsb of bank index k
   always @(posedge clk) begin
@@ -86,6 +89,10 @@
           end
           CmdWr: port_wr_clock.push_back(4 * cycle + p);
           CmdMrw, CmdMpc: if (dut_addr[p] == port_init_addr) port_init_clock = 4 * cycle + p;
+          CmdPde, CmdSre, CmdPdx, CmdSrx: begin
+            port_power_cycle.push_back(cycle);
+            port_power_value.push_back(command == CmdPde ? 2'd1 : command == CmdSre ? 2'd2 : 2'd0);
+          end
           default: ;
         endcase
       end
@@ -94,6 +101,7 @@
       port_irq[cycle] = irq;
       if (dfi_phyupd_req && port_phyupd_req < 0) port_phyupd_req = cycle;
       if (dfi_phyupd_ack && port_phyupd_ack < 0) port_phyupd_ack = cycle;
+      if (dfi_init_complete && port_init_complete < 0) port_init_complete = cycle;
     end
   end
 
@@ -114,6 +122,8 @@
     port_wrdata_cycle.delete();
     port_valid_cycle.delete();
     foreach (port_open_row[b]) port_open_row[b] = -1;
+    port_power_cycle.delete();
+    port_power_value.delete();
     port_irq.delete();
     port_watch = 1;
   endfunction
@@ -177,23 +187,28 @@
   logic [31:0] run_value[$];
   longint run_access[$];
 
-  // Shifts s for which every read of a run matched the events of cycles up to A - 1 - s, printed when a
-  // run fails so that a case can give the lag
-  bit [11:0] fit_shifts;
+  // Delays for which every read of a run matched the port events, printed when the interface's delay fails so
+  // that a case can give the delay seen
+  bit [15:0] fit_lags;
 
   function automatic void fit_start();
-    fit_shifts = '1;
+    fit_lags = '1;
   endfunction
 
-  function automatic void fit_note(input int shift, input bit matched);
-    if (!matched) fit_shifts[shift] = 1'b0;
+  function automatic void fit_note(input int lag, input bit matched);
+    if (!matched) fit_lags[lag] = 1'b0;
   endfunction
 
-  function automatic void fit_report(input string what);
+  function automatic void fit_report(input string what, input int lag);
     string text = "";
-    for (int shift = 0; shift < 12; shift++) if (fit_shifts[shift]) text = {text, $sformatf(" %0d", shift)};
-    if (!fit_shifts[0])
-      $display("%s: %s reads match the events of cycles up to A - 1 - s for s in {%s }", test_name, what, text);
+    for (int other = 0; other < 16; other++) if (fit_lags[other]) text = {text, $sformatf(" %0d", other)};
+    if (!fit_lags[lag])
+      $display("%s: %s reads match the events of cycles up to A - d for d in {%s }, the interface gives %0d",
+               test_name, what, text, lag);
+  endfunction
+
+  function automatic bit shown(input longint event_cycle, input longint access, input int lag);
+    return event_cycle >= 0 && event_cycle <= access - lag;
   endfunction
 
   task automatic timing_read_run(input longint first_access, input logic [11:0] first, input logic [11:0] second,
@@ -243,8 +258,8 @@
     u_axi.rready_rate = 0;
   endtask
 
-  // DISARM if capturing, then ARM from Done
-  task automatic timing_rearm();
+  // DISARM if capturing, and wait for Done
+  task automatic timing_stop();
     logic [31:0] state;
     logic [31:0] reason;
     int polls = 0;
@@ -257,6 +272,12 @@
       u_apb.read_ok(RegState, state);
       polls++;
     end while (state[2:0] != 3'(CapDone) && state[2:0] != 3'(CapIdle) && polls < 10_000);
+    tb_check(state[2:0] == 3'(CapDone) || state[2:0] == 3'(CapIdle), $sformatf("capture state %0d, not Done", state[2:0]));
+  endtask
+
+  task automatic timing_rearm();
+    logic [31:0] reason;
+    timing_stop();
     dmc_command(CmdArm, reason);
     tb_check(reason == ErrNone, $sformatf("ARM refused, reason %0d", reason));
   endtask
@@ -267,7 +288,8 @@
   localparam int EpisodeRecords = 160;
 
   task automatic timing_episode(input int mode, input int offset, input logic [11:0] first, input logic [11:0] second,
-                                output longint start, output longint episode, output int dropped);
+                                output longint start, output longint episode, output int dropped,
+                                input int records = EpisodeRecords);
     logic [31:0] count_start;
     logic [31:0] count_end;
     longint cycles[$];
@@ -279,7 +301,7 @@
     start = cycle + 12;
     from_index = port_record_cycle.size();
     fork
-      timing_drive(0, start, EpisodeRecords, 64'(u_streams.ts_base + start + 100), 1);
+      timing_drive(0, start, records, 64'(u_streams.ts_base + start + 100), 1);
       if (mode == 0) timing_read_run(start + offset, first, second, EpisodeRecords / 2 + 8);
       else if (mode == 1) timing_write_at(start + offset, RegIrqStatus, IrqLoss);
     join
@@ -292,34 +314,50 @@
     for (int i = from_index; i < port_record_cycle.size(); i++)
       if (port_record_stream[i] == 0 && port_record_cycle[i] >= start) cycles.push_back(port_record_cycle[i]);
     episode = -1;
-    if (cycles.size() != EpisodeRecords || cycles[0] != start || cycles[$] != start + EpisodeRecords - 1)
+    if (cycles.size() != records || cycles[0] != start || cycles[$] != start + records - 1)
       tb_error($sformatf("stream 0 sent %0d records from cycle %0d, %0d wanted from %0d", cycles.size(),
-                         cycles.size() > 0 ? cycles[0] : -1, EpisodeRecords, start));
-    else if (dropped < 1 || dropped > EpisodeRecords)
-      tb_error($sformatf("%0d of %0d records dropped against held bounds", dropped, EpisodeRecords));
-    else episode = cycles[EpisodeRecords-dropped];
+                         cycles.size() > 0 ? cycles[0] : -1, records, start));
+    else if (dropped < 1 || dropped > records)
+      tb_error($sformatf("%0d of %0d records dropped against held bounds", dropped, records));
+    else episode = cycles[records-dropped];
   endtask
 
-  // HOST_READS, LAT_MAX and LAT_SUM_LO, each with the R handshake placed once in the setup cycle and once in the
-  // access cycle of a read
+  localparam int HostLag = 4;
+  localparam int RowLag = 2;
+  localparam int OrderLag = 4;
+  localparam int LossStateLag = 4;
+  localparam int LossCountLag = 5;
+  localparam int DoneLag = 4;
+  localparam int WritesBusyLag = 3;
+  localparam int ArmLag = 2;
+  localparam int PowerLag = 1;
+  localparam int EntriesLag = 2;
+  localparam int TriggerStateLag = 1;
+  localparam int TriggerSeenLag = 2;
+
+  // HOST_READS, LAT_MAX and LAT_SUM_LO, each with one read placed at A = F + d - 1 and one at A = F + d for an R
+  // handshake in cycle F
   task automatic timing_host_counters();
     logic [11:0] regs[3] = '{RegHostReads, RegLatMax, RegLatSumLo};
     string names[3] = '{"HOST_READS", "LAT_MAX", "LAT_SUM_LO"};
-    longint since;
 
     u_axi.rready_rate = 0;
     wait_cycles(4);
-    u_apb.write_ok(RegCounterClear, 32'h1);
-    since = cycle;
-    wait_cycles(8);
     for (int trial = 0; trial < 6; trial++) begin
       eph_axi_txn t;
       longint access;
       longint handshake;
+      longint since;
+      longint first_expected;
+      longint last_expected;
       int waited = 0;
       int kind = trial / 2;
 
-      // every read waits longer than the last, so LAT_MAX steps each time
+      // Clear the counters before every burst, so that LAT_MAX starts at 0 and the burst must raise it.
+      u_apb.write_ok(RegCounterClear, 32'h1);
+      since = cycle - 1 - HostLag + 3;
+      wait_cycles(8);
+
       t = u_axi.new_read(trial, byte_of(burst_of(trial % BankGroups, 1, 300 + trial, trial, cfg_hash)), 0);
       u_axi.start_read(t);
       while (!s_axi_rvalid && waited < 2000) begin
@@ -328,10 +366,10 @@
       end
       tb_check(s_axi_rvalid, $sformatf("read %0d: no R beat offered", trial));
       wait_cycles(20 * (trial + 1));
-      access = cycle + 6;
-      handshake = (trial % 2 == 0) ? access - 1 : access;
+      access = cycle + 8;
+      handshake = access - HostLag + 1 - trial % 2;
       fork
-        timing_read_run(access - 2, regs[kind], regs[kind], 3);
+        timing_read_run(access - 2, regs[kind], regs[kind], 4);
         timing_rready_at(handshake);
       join
       wait_done(t, 100);
@@ -340,24 +378,29 @@
       fit_start();
       foreach (run_value[i]) begin
         longint expected = 0;
-        for (int shift = 11; shift >= 0; shift--) begin
-          expected = 0;
+        for (int lag = 0; lag < 16; lag++) begin
+          longint value = 0;
           for (int j = 0; j < port_read_done.size(); j++) begin
-            if (port_read_done[j] < since || port_read_done[j] >= run_access[i] - shift) continue;
+            if (port_read_done[j] < since || !shown(port_read_done[j], run_access[i], lag)) continue;
             case (kind)
-              0: expected++;
-              1: if (port_lat_value[j] > expected) expected = port_lat_value[j];
-              default: expected += port_lat_value[j];
+              0: value++;
+              1: if (port_lat_value[j] > value) value = port_lat_value[j];
+              default: value += port_lat_value[j];
             endcase
           end
-          fit_note(shift, longint'(run_value[i]) == expected);
+          fit_note(lag, longint'(run_value[i]) == value);
+          if (lag == HostLag) expected = value;
         end
+        if (i == 0) first_expected = expected;
+        last_expected = expected;
         tb_check(longint'(run_value[i]) == expected,
-                 $sformatf("%s read in cycle %0d (R handshake in %0d, the %s cycle) returned %0d, expected %0d",
-                           names[kind], run_access[i], handshake, trial % 2 == 0 ? "setup" : "access", run_value[i],
-                           expected));
+                 $sformatf("%s read in cycle %0d (R handshake in %0d) returned %0d, expected %0d", names[kind],
+                           run_access[i], handshake, run_value[i], expected));
       end
-      fit_report($sformatf("%s (R handshake in %0d)", names[kind], handshake));
+      tb_check(first_expected == 0 && last_expected > 0,
+               $sformatf("%s run from cycle %0d does not cross the burst: expected %0d first, %0d last", names[kind],
+                         run_access[0], first_expected, last_expected));
+      fit_report($sformatf("%s (R handshake in %0d)", names[kind], handshake), HostLag);
     end
     u_axi.rready_rate = 1024;
   endtask
@@ -376,8 +419,8 @@
       longint base_access;
       int rd_from;
       int row_from;
-      int setup_hits = 0;
-      int access_hits = 0;
+      int late_hits = 0;
+      int edge_hits = 0;
       bit clean = 1;
       eph_axi_txn opener;
       eph_axi_txn reads[Reads];
@@ -409,23 +452,24 @@
       fit_start();
       foreach (run_value[i]) begin
         int expected = int'(base);
-        for (int shift = 11; shift >= 0; shift--) begin
-          expected = int'(base);
+        for (int lag = 0; lag < 16; lag++) begin
+          int value = int'(base);
           for (int j = rd_from; j < port_rd_cycle.size(); j++)
-            if (port_rd_cycle[j] >= base_access && port_rd_cycle[j] < run_access[i] - shift) expected++;
-          fit_note(shift, int'(run_value[i]) == expected);
+            if (port_rd_cycle[j] > base_access - RowLag && shown(port_rd_cycle[j], run_access[i], lag)) value++;
+          fit_note(lag, int'(run_value[i]) == value);
+          if (lag == RowLag) expected = value;
         end
         for (int j = rd_from; j < port_rd_cycle.size(); j++) begin
-          if (port_rd_cycle[j] == run_access[i] - 1) setup_hits++;
-          if (port_rd_cycle[j] == run_access[i]) access_hits++;
+          if (port_rd_cycle[j] == run_access[i] - RowLag) edge_hits++;
+          if (port_rd_cycle[j] == run_access[i] - RowLag + 1) late_hits++;
         end
         tb_check(int'(run_value[i]) == expected, $sformatf("ROW_HITS read in cycle %0d returned %0d, expected %0d",
                                                            run_access[i], run_value[i], expected));
       end
-      fit_report("ROW_HITS");
-      $display("%s: ROW_HITS read %0d times, a RD in the setup cycle of %0d reads and in the access cycle of %0d",
-               test_name, run_value.size(), setup_hits, access_hits);
-      tb_check(setup_hits > 0 && access_hits > 0, "no ROW_HITS read met a RD in its setup or its access cycle");
+      fit_report("ROW_HITS", RowLag);
+      $display("%s: ROW_HITS read %0d times, a RD in A - d of %0d reads and in A - d + 1 of %0d", test_name,
+               run_value.size(), edge_hits, late_hits);
+      tb_check(edge_hits > 0 && late_hits > 0, "no ROW_HITS read met a RD in A - d or in A - d + 1");
     end
     tb_check(done, "every row hit run met another command on its bank");
   endtask
@@ -447,34 +491,48 @@
     join
     fit_start();
     foreach (run_value[i]) begin
-      int expected = int'(base) + port_records_in(1, from_index, base_access, run_access[i]);
-      for (int shift = 0; shift < 12; shift++)
-        fit_note(shift, int'(run_value[i]) == int'(base) + port_records_in(1, from_index, base_access,
-                                                                          run_access[i] - shift));
+      int expected = int'(base) + port_records_in(1, from_index, base_access, run_access[i] - OrderLag + 1);
+      for (int lag = 0; lag < 16; lag++)
+        fit_note(lag, int'(run_value[i]) == int'(base) + port_records_in(1, from_index, base_access,
+                                                                        run_access[i] - lag + 1));
       tb_check(int'(run_value[i]) == expected, $sformatf("ORDER_ERRORS read in cycle %0d returned %0d, expected %0d",
                                                          run_access[i], run_value[i], expected));
     end
-    fit_report("ORDER_ERRORS");
+    fit_report("ORDER_ERRORS", OrderLag);
 
+    // The record of stream 2 is below the heartbeats it sent before, so it is an order error while capture is
+    // enabled. ORDER_ERRORS must step by one for it, to tell a late bit from a record that was not an error.
     for (int place = 0; place < 2; place++) begin
       logic [31:0] value;
+      logic [31:0] state;
+      logic [31:0] errors_before;
+      logic [31:0] errors_after;
       longint record_cycle;
+      longint access;
+      u_apb.read_ok(RegState, state);
+      tb_check(state[2:0] == 3'(CapArmed), $sformatf("ORDER_STREAMS trial with the capture state %0d", state[2:0]));
       u_apb.write_ok(RegCounterClear, 32'h1);
       wait_cycles(8);
+      u_apb.read_ok(RegOrderErrors, errors_before);
       from_index = port_record_cycle.size();
       start = cycle + 10;
+      access = start + OrderLag - 1 + place;
       fork
         timing_drive(2, start, 1, 64'd5, 0);
-        timing_access_at(start + place, 1'b0, RegOrderStreams, '0, value);
+        timing_access_at(access, 1'b0, RegOrderStreams, '0, value);
       join
       record_cycle = port_record_cycle.size() > from_index ? port_record_cycle[from_index] : -1;
       tb_check(record_cycle == start, $sformatf("order error record in cycle %0d, driven for %0d", record_cycle, start));
       tb_check(value[2] == (place == 1),
-               $sformatf("ORDER_STREAMS read in cycle %0d with the order error in cycle %0d: bit 2 %0b", start + place,
+               $sformatf("ORDER_STREAMS read in cycle %0d with the order error in cycle %0d: bit 2 %0b", access,
                          record_cycle, value[2]));
       wait_cycles(16);
       u_apb.read_ok(RegOrderStreams, value);
-      tb_check(value[2], "ORDER_STREAMS bit 2 still clear 16 cycles after the order error");
+      u_apb.read_ok(RegOrderErrors, errors_after);
+      tb_check(errors_after == errors_before + 1,
+               $sformatf("ORDER_ERRORS went from %0d to %0d over one order error record", errors_before, errors_after));
+      tb_check(value[2], $sformatf("ORDER_STREAMS bit 2 still clear in cycle %0d, order error in %0d", cycle - 1,
+                                   record_cycle));
     end
   endtask
 
@@ -485,8 +543,8 @@
     longint start;
     longint episode;
     int dropped;
-    int setup_hits = 0;
-    int access_hits = 0;
+    int late_hits = 0;
+    int edge_hits = 0;
     int from_index;
 
     for (int phase = 0; phase < 2; phase++) begin
@@ -497,20 +555,20 @@
       if (episode < 0) continue;
       fit_start();
       foreach (run_value[i]) begin
-        bit expected = run_access[i] >= episode + 1;
-        for (int shift = 0; shift < 12; shift++)
-          fit_note(shift, ((run_value[i] & StateLoss) != 0) == (run_access[i] - shift >= episode + 1));
-        if (run_access[i] == episode + 1) setup_hits++;
-        if (run_access[i] == episode) access_hits++;
+        bit expected = shown(episode, run_access[i], LossStateLag);
+        for (int lag = 0; lag < 16; lag++)
+          fit_note(lag, ((run_value[i] & StateLoss) != 0) == shown(episode, run_access[i], lag));
+        if (run_access[i] == episode + LossStateLag) edge_hits++;
+        if (run_access[i] == episode + LossStateLag - 1) late_hits++;
         tb_check(((run_value[i] & StateLoss) != 0) == expected,
                  $sformatf("STATE read in cycle %0d, episode started in %0d: LOSS %0b", run_access[i], episode,
                            (run_value[i] & StateLoss) != 0));
       end
-      fit_report("STATE.LOSS");
+      fit_report("STATE.LOSS", LossStateLag);
     end
-    tb_check(setup_hits > 0 && access_hits > 0,
-             $sformatf("STATE.LOSS: %0d reads with the episode start in the setup cycle, %0d in the access cycle",
-                       setup_hits, access_hits));
+    tb_check(edge_hits > 0 && late_hits > 0,
+             $sformatf("STATE.LOSS: %0d reads with the episode start in A - d, %0d in A - d + 1", edge_hits,
+                       late_hits));
 
     u_apb.read_ok(RegLossTotal, base_total);
     u_apb.read_ok(reg_loss_stream(0), base_stream);
@@ -519,25 +577,26 @@
     if (episode < 0) return;
     fit_start();
     foreach (run_value[i]) begin
-      int lost = port_records_in(0, from_index, episode, run_access[i]);
+      int lost = port_records_in(0, from_index, episode, run_access[i] - LossCountLag + 1);
       int expected = int'(run_addr[i] == RegLossTotal ? base_total : base_stream) + lost;
-      for (int shift = 0; shift < 12; shift++)
-        fit_note(shift, int'(run_value[i]) == int'(run_addr[i] == RegLossTotal ? base_total : base_stream) +
-                                              port_records_in(0, from_index, episode, run_access[i] - shift));
+      for (int lag = 0; lag < 16; lag++)
+        fit_note(lag, int'(run_value[i]) == int'(run_addr[i] == RegLossTotal ? base_total : base_stream) +
+                                            port_records_in(0, from_index, episode, run_access[i] - lag + 1));
       tb_check(int'(run_value[i]) == expected,
                $sformatf("%s read in cycle %0d, episode from %0d: %0d, expected %0d",
                          run_addr[i] == RegLossTotal ? "LOSS_TOTAL" : "LOSS_STREAM(0)", run_access[i], episode,
                          run_value[i], expected));
     end
-    fit_report("LOSS_TOTAL and LOSS_STREAM(0)");
+    fit_report("LOSS_TOTAL and LOSS_STREAM(0)", LossCountLag);
   endtask
 
-  // Stopping to Done, and WRITES_BUSY, against the last data phase of the half burst written at DISARM
+  // Stopping to Done, and WRITES_BUSY, against the last data phase L of the half burst written at DISARM, which
+  // is the only capture burst in flight, so the pointer passes it in L
   task automatic timing_capture_done();
-    int setup_hits = 0;
-    int access_hits = 0;
+    int late_hits = 0;
+    int edge_hits = 0;
 
-    for (int attempt = 0; attempt < 6 && (setup_hits == 0 || access_hits == 0); attempt++) begin
+    for (int attempt = 0; attempt < 6 && (late_hits == 0 || edge_hits == 0); attempt++) begin
       longint start;
       longint disarm;
       longint last_data;
@@ -550,7 +609,7 @@
       u_apb.apb_write(RegCmd, CmdDisarm, slverr);
       disarm = cycle - 1;
       tb_check(!slverr, "DISARM refused");
-      timing_read_run(disarm + 2 + attempt % 2, RegState, RegState, 60);
+      timing_read_run(disarm + ArmLag + attempt % 2, RegState, RegState, 60);
       last_data = port_last(port_wrdata_cycle, disarm);
       if (last_data < 0) begin
         tb_error("no write data on the DFI after DISARM");
@@ -558,37 +617,225 @@
       end
       fit_start();
       foreach (run_value[i]) begin
-        bit busy = run_access[i] <= last_data;
-        logic [2:0] want = busy ? 3'(CapStopping) : 3'(CapDone);
-        for (int shift = 0; shift < 12; shift++)
-          fit_note(shift, (run_access[i] - shift <= disarm) || (run_value[i][2:0] == (run_access[i] - shift <= last_data ?
-                                                                                   3'(CapStopping) : 3'(CapDone))));
-        if (run_access[i] == last_data + 1) setup_hits++;
-        if (run_access[i] == last_data) access_hits++;
+        bit done = shown(last_data, run_access[i], DoneLag);
+        bit busy = !shown(last_data, run_access[i], WritesBusyLag);
+        logic [2:0] want = done ? 3'(CapDone) : 3'(CapStopping);
+        for (int lag = 0; lag < 16; lag++)
+          fit_note(lag, run_value[i][2:0] == (shown(last_data, run_access[i], lag) ? 3'(CapDone) : 3'(CapStopping)));
+        if (run_access[i] == last_data + DoneLag) edge_hits++;
+        if (run_access[i] == last_data + DoneLag - 1) late_hits++;
         tb_check(run_value[i][2:0] == want && ((run_value[i] & StateWritesBusy) != 0) == busy,
-                 $sformatf("STATE read in cycle %0d, last capture data phase in %0d: state %0d, WRITES_BUSY %0b",
-                           run_access[i], last_data, run_value[i][2:0], (run_value[i] & StateWritesBusy) != 0));
+                 $sformatf("STATE read in cycle %0d, DISARM in %0d, last capture data phase in %0d: state %0d, WRITES_BUSY %0b, expected %0d and %0b",
+                           run_access[i], disarm, last_data, run_value[i][2:0], (run_value[i] & StateWritesBusy) != 0,
+                           want, busy));
       end
-      fit_report("STATE Stopping to Done");
+      fit_report("STATE Stopping to Done", DoneLag);
     end
-    tb_check(setup_hits > 0 && access_hits > 0,
-             $sformatf("Done entry: %0d reads with the last data phase in the setup cycle, %0d in the access cycle",
-                       setup_hits, access_hits));
+    tb_check(late_hits > 0 && edge_hits > 0,
+             $sformatf("Done entry: %0d reads at L + d, %0d at L + d - 1", edge_hits, late_hits));
+  endtask
+
+  function automatic logic [1:0] power_at(input longint access, input int lag);
+    logic [1:0] value = 0;
+    foreach (port_power_cycle[i]) if (shown(port_power_cycle[i], access, lag)) value = port_power_value[i];
+    return value;
+  endfunction
+
+  function automatic int power_entries(input logic [1:0] kind, input longint after, input longint access,
+                                       input int lag);
+    int n = 0;
+    foreach (port_power_cycle[i])
+      if (port_power_value[i] == kind && port_power_cycle[i] > after && shown(port_power_cycle[i], access, lag)) n++;
+    return n;
+  endfunction
+
+  // STATE.POWER, then PD_ENTRIES and SR_ENTRIES, read back to back while the bus idles into power-down, then
+  // into self-refresh, with a host read now and then to wake it. POWER reads 3 while the bus enters or leaves a
+  // state, which has no port event, so 3 is taken anywhere except in the read right after a power command.
+  localparam int PowerIdle = 40;
+  localparam int PowerReads = 700;
+
+  task automatic timing_power();
+    int edge_hits[2] = '{0, 0};
+    int late_hits[2] = '{0, 0};
+
+    u_axi.rready_rate = 1024;
+    for (int run = 0; run < 4; run++) begin
+      int kind = run % 2;
+      bit self_refresh = run >= 2;
+      logic [31:0] base_pd;
+      logic [31:0] base_sr;
+      longint pd_access;
+      longint sr_access;
+      int from;
+      string text = "";
+
+      if (kind == 0) pw_set_idle(self_refresh ? 0 : PowerIdle, self_refresh ? PowerIdle : 0);
+      u_apb.read_ok(RegPdEntries, base_pd);
+      pd_access = cycle - 1;
+      u_apb.read_ok(RegSrEntries, base_sr);
+      sr_access = cycle - 1;
+      from = port_power_cycle.size();
+      fork
+        if (kind == 0) timing_read_run(cycle + 2, RegState, RegState, PowerReads);
+        else timing_read_run(cycle + 2, RegPdEntries, RegSrEntries, PowerReads);
+        for (int i = 0; i < 4; i++) begin
+          eph_axi_txn t;
+          wait_cycles(300 + 7 * i);
+          axi_read(1, byte_of(burst_of(i, 2, 500, i, cfg_hash)), 0, BurstIncr, t);
+        end
+      join
+      for (int j = from; j < port_power_cycle.size(); j++)
+        text = {text, $sformatf(" %0d:%0d", port_power_cycle[j], port_power_value[j])};
+      $display("%s: power commands (cycle:state)%s", test_name, text);
+
+      fit_start();
+      foreach (run_value[i]) begin
+        bit at_edge = 0;
+        bit at_late = 0;
+        for (int j = from; j < port_power_cycle.size(); j++) begin
+          int lag = kind == 0 ? PowerLag : EntriesLag;
+          if (kind == 1 && port_power_value[j] != ((run_addr[i] == RegPdEntries) ? 2'd1 : 2'd2)) continue;
+          if (port_power_cycle[j] == run_access[i] - lag) at_edge = 1;
+          if (port_power_cycle[j] == run_access[i] - lag + 1) at_late = 1;
+        end
+        if (at_edge) edge_hits[kind]++;
+        if (at_late) late_hits[kind]++;
+        if (kind == 0) begin
+          logic [1:0] want = power_at(run_access[i], PowerLag);
+          logic [1:0] seen = state_power(run_value[i]);
+          for (int lag = 0; lag < 16; lag++) fit_note(lag, seen == power_at(run_access[i], lag));
+          tb_check(seen == want || (seen == 2'd3 && !at_edge),
+                   $sformatf("STATE read in cycle %0d: POWER %0d, expected %0d%s", run_access[i], seen, want,
+                             at_edge ? " with the power command in A - 1" : " or 3"));
+        end else begin
+          bit pd = run_addr[i] == RegPdEntries;
+          int base = int'(pd ? base_pd : base_sr);
+          longint after = (pd ? pd_access : sr_access) - EntriesLag;
+          int want = base + power_entries(pd ? 2'd1 : 2'd2, after, run_access[i], EntriesLag);
+          for (int lag = 0; lag < 16; lag++)
+            fit_note(lag, int'(run_value[i]) == base + power_entries(pd ? 2'd1 : 2'd2, after, run_access[i], lag));
+          tb_check(int'(run_value[i]) == want, $sformatf("%s read in cycle %0d returned %0d, expected %0d",
+                                                         pd ? "PD_ENTRIES" : "SR_ENTRIES", run_access[i], run_value[i],
+                                                         want));
+        end
+      end
+      if (kind == 1) fit_report("PD_ENTRIES and SR_ENTRIES", EntriesLag);
+      tb_check(power_entries(self_refresh ? 2'd2 : 2'd1, port_power_cycle.size() > from ?
+                             port_power_cycle[from] - 1 : cycle, cycle, 0) > 0,
+               $sformatf("no %s on the DFI while the bus idled", self_refresh ? "SRE" : "PDE"));
+    end
+    $display("%s: reads with a power command in A - d and in A - d + 1: STATE.POWER %0d and %0d, PD_ENTRIES and SR_ENTRIES %0d and %0d",
+             test_name, edge_hits[0], late_hits[0], edge_hits[1], late_hits[1]);
+    tb_check(edge_hits[0] > 0 && late_hits[0] > 0 && edge_hits[1] > 0 && late_hits[1] > 0,
+             "a power register was not read with a power command in A - d and in A - d + 1");
+    pw_set_idle(0, 0);
+  endtask
+
+  // The trigger store has no port event, so it is taken from irq (first high in t + 2) and STATE must show
+  // Triggered from t + 1 and TRIGGER_SEEN from t + 2.
+  task automatic timing_trigger();
+    int late_hits = 0;
+    int edge_hits = 0;
+
+    for (int trial = 0; trial < 2; trial++) begin
+      logic [31:0] reason;
+      longint start;
+      longint rise;
+      longint store;
+
+      timing_rearm();
+      u_apb.write_ok(RegIrqStatus, IrqTrigger);
+      u_apb.write_ok(RegIrqEnable, IrqTrigger);
+      dmc_command(CmdForceTrigger, reason);
+      tb_check(reason == ErrNone, $sformatf("FORCE_TRIGGER refused, reason %0d", reason));
+      start = cycle + 8;
+      fork
+        timing_drive(2, start, 1, 64'(u_streams.ts_base + start + 4), 1);
+        timing_read_run(start + 2 + trial, RegState, RegState, 30);
+      join
+      wait_cycles(8);
+      rise = port_irq_rise(start);
+      if (rise < 0) begin
+        tb_error($sformatf("record in cycle %0d after FORCE_TRIGGER: irq never rose for IRQ_STATUS.TRIGGER", start));
+        continue;
+      end
+      store = rise - TriggerSeenLag;
+      $display("%s: trigger record at the port in cycle %0d, irq from %0d, so stored in %0d", test_name, start, rise,
+               store);
+      tb_check(store >= start + 6, $sformatf("trigger record at the port in cycle %0d stored in %0d, 6 cycles or more wanted",
+                                             start, store));
+      foreach (run_value[i]) begin
+        bit triggered = shown(store, run_access[i], TriggerStateLag);
+        bit seen = shown(store, run_access[i], TriggerSeenLag);
+        if (run_access[i] == store + TriggerSeenLag) edge_hits++;
+        if (run_access[i] == store + TriggerSeenLag - 1) late_hits++;
+        tb_check(run_value[i][2:0] == (triggered ? 3'(CapTriggered) : 3'(CapArmed)) &&
+                 ((run_value[i] & StateTriggerSeen) != 0) == seen,
+                 $sformatf("STATE read in cycle %0d, trigger stored in %0d (irq from %0d): state %0d, TRIGGER_SEEN %0b",
+                           run_access[i], store, rise, run_value[i][2:0], (run_value[i] & StateTriggerSeen) != 0));
+      end
+    end
+    u_apb.write_ok(RegIrqEnable, 32'h0);
+    u_apb.write_ok(RegIrqStatus, IrqTrigger);
+    tb_check(edge_hits > 0 && late_hits > 0,
+             $sformatf("trigger: %0d STATE reads at t + 2, %0d at t + 1", edge_hits, late_hits));
+    timing_stop();
+  endtask
+
+  // An ARM with its access phase in p captures the records from p + 2 on. The record of p + 1 is neither
+  // stored nor counted as lost.
+  task automatic timing_arm_start();
+    logic [31:0] lost_before;
+    logic [31:0] lost_after;
+    logic [31:0] records;
+    logic [31:0] state;
+    longint access;
+    int from_index;
+
+    timing_stop();
+    u_apb.read_ok(RegLossTotal, lost_before);
+    from_index = port_record_cycle.size();
+    access = cycle + 6;
+    fork
+      begin
+        timing_write_at(access, RegCmd, CmdArm);
+        timing_access_at(access + ArmLag, 1'b0, RegState, '0, state);
+      end
+      timing_drive(2, access + 1, 4, 64'(u_streams.ts_base + access + 8), 1);
+    join
+    wait_cycles(2);
+    tb_check(state[2:0] == 3'(CapArmed), $sformatf("ARM in cycle %0d, STATE read in %0d: state %0d", access,
+                                                   access + ArmLag, state[2:0]));
+    tb_check(port_records_in(2, from_index, access + 1, access + 5) == 4,
+             $sformatf("%0d records of stream 2 in cycles %0d to %0d, 4 driven",
+                       port_records_in(2, from_index, access + 1, access + 5), access + 1, access + 4));
+    wait_cycles(400);
+    timing_stop();
+    u_apb.read_ok(RegRecordsLo, records);
+    u_apb.read_ok(RegLossTotal, lost_after);
+    tb_check(records == 3, $sformatf("ARM in cycle %0d, one record a cycle from %0d to %0d: RECORDS %0d, expected 3",
+                                     access, access + 1, access + 4, records));
+    tb_check(lost_after == lost_before, $sformatf("ARM in cycle %0d: LOSS_TOTAL went from %0d to %0d", access,
+                                                  lost_before, lost_after));
   endtask
 
   task automatic test_apb_read_timing();
-    set_watchdog(200_000);
+    set_watchdog(300_000);
     cfg_policy.idle_pd = 16'd0;
     cfg_policy.idle_sr = 16'd0;
-    cfg_buffer = cap_buffer(0, 4096, 0, 0);
+    cfg_buffer = cap_buffer(0, 4096, 0, 64);
     bring_up();
     port_start();
+    timing_power();
     timing_host_counters();
     timing_row_hits();
+    timing_arm_start();
     timing_rearm();
     timing_order_errors();
     timing_loss();
     timing_capture_done();
+    timing_trigger();
   endtask
 
   // _HI latches of the five pairs, then the commit pointer read in pairs while it crosses 2^32

@@ -29,11 +29,17 @@
     if (valid_cycle < 0) tb_error($sformatf("no read data after the RD in cycle %0d", rd_cycle));
   endtask
 
-  // The log takes a codeword in cycle T, counted from the first read data. A clearing write up to T leaves
-  // the codeword in the log and a later one empties it, so writes alone find T.
-  task automatic ecc_take_cycle(input bit kind, output longint take, output longint data_delay);
-    longint kept_max = -100;
-    longint empty_min = 100;
+  localparam int EccLogClearLag = 4;
+  localparam int EccUncorrectableLag = 4;
+  localparam int EccCorrectedLag = 5;
+  localparam int FillBusyLag = 1;
+  localparam int FillDoneLag = 2;
+  localparam int RmwLag = 3;
+
+  // An ECC_LOG_CLEAR in W empties a log holding a codeword of cycle W - 4 or earlier and leaves a codeword of
+  // W - 3 in the cleared log. The flipped codeword is in beat 0, so its cycle is the first read data cycle V.
+  task automatic ecc_log_clear_timing(input bit kind, output longint data_delay);
+    int tried = 0;
     data_delay = -1;
     for (int j = 0; j < 12; j++) begin
       eph_burst_addr_t target = ecc_line(j, 2, kind ? 1300 : 1310);
@@ -53,25 +59,21 @@
       data_delay = valid_cycle - rd_cycle;
       offset = rd_cycle + 10 + j - valid_cycle;
       ecc_read_log(kind, entry);
-      if (entry.info[31] && offset > kept_max) kept_max = offset;
-      if (!entry.info[31] && offset < empty_min) empty_min = offset;
+      if (offset == EccLogClearLag - 1 || offset == EccLogClearLag) tried++;
+      ecc_expect(entry.info[31] == (offset < EccLogClearLag),
+                 $sformatf("%s log: codeword in cycle %0d, ECC_LOG_CLEAR in %0d (V + %0d): log valid %0b", kind ? "UE" : "CE",
+                           valid_cycle, rd_cycle + 10 + j, offset, entry.info[31]));
     end
-    $display("%s: %s log kept the codeword for clears up to %0d cycles after the first read data, empty from %0d",
-             test_name, kind ? "UE" : "CE", kept_max, empty_min);
-    ecc_expect(kept_max > -100 && empty_min == kept_max + 1,
-               $sformatf("%s log clears do not bracket one take cycle: kept up to %0d, empty from %0d", kind ? "UE" : "CE",
-                         kept_max, empty_min));
-    take = kept_max;
+    ecc_expect(tried == 2, $sformatf("%s log: %0d of the clears at V + 3 and V + 4 made", kind ? "UE" : "CE", tried));
   endtask
 
-  // The counter counts a codeword in the cycle its log takes it, so the interrupt is set in that cycle.
   task automatic ecc_irq_sweep(input bit kind);
     logic [31:0] mask = kind ? IrqEccUncorrectable : IrqEccCorrected;
     string name = kind ? "ECC_UNCORRECTABLE" : "ECC_CORRECTED";
-    longint take;
+    int lag = kind ? EccUncorrectableLag : EccCorrectedLag;
     longint data_delay;
 
-    ecc_take_cycle(kind, take, data_delay);
+    ecc_log_clear_timing(kind, data_delay);
     if (data_delay < 0) return;
     irq_sweep_start();
     u_apb.write_ok(RegIrqEnable, mask);
@@ -90,10 +92,10 @@
       ecc_clear_logs();
       u_apb.write_ok(RegIrqStatus, mask);
       wait_cycles(4);
-      clear = data_delay + take + k;
+      clear = data_delay + lag - 1 + k;
       ecc_timed_read(target, clear, RegIrqStatus, mask, rd_cycle, valid_cycle);
       if (valid_cycle < 0) continue;
-      irq_check_trial(name, mask, valid_cycle + take, rd_cycle + clear);
+      irq_check_trial(name, mask, valid_cycle, lag, rd_cycle + clear);
     end
     irq_sweep_end(name);
   endtask
@@ -126,13 +128,18 @@
     ecc_set_ctrl(1);
   endtask
 
-  // one-line fill, so its only WR gives the cycle its data leaves the DFI
+  // One-line fill, so its only WR gives the last data phase L. The FILL write is checked with the first read
+  // after it, and two trials read ECC_STATUS back to back around L instead of clearing the interrupt.
   task automatic ecc_irq_fill_done();
+    int busy_hits[2] = '{0, 0};
+    int done_hits[2] = '{0, 0};
+
     irq_sweep_start();
     u_apb.write_ok(RegIrqEnable, IrqFillDone);
-    for (int k = -2; k <= 2; k++) begin
-      logic [31:0] reason;
+    for (int k = -2; k <= 4; k++) begin
+      logic [31:0] status;
       longint from;
+      longint fill;
       longint predicted;
       longint last_data;
       int writes;
@@ -143,8 +150,12 @@
       wait_cycles(4);
       writes = port_wr_clock.size();
       from = cycle;
-      dmc_command(CmdFill, reason);
-      ecc_expect(reason == ErrNone, $sformatf("FILL refused, reason %0d", reason));
+      fill = cycle + 4;
+      timing_write_at(fill, RegCmd, CmdFill);
+      timing_access_at(fill + 2, 1'b0, RegEccStatus, '0, status);
+      ecc_expect((status & EccStatusFillBusy) != 0 && (status & EccStatusFillDone) == 0,
+                 $sformatf("FILL in cycle %0d, ECC_STATUS read in %0d: FILL_BUSY %0b, FILL_DONE %0b", fill, fill + 2,
+                           (status & EccStatusFillBusy) != 0, (status & EccStatusFillDone) != 0));
       while (port_wr_clock.size() == writes && waited < 2000) begin
         @(posedge clk);
         waited++;
@@ -154,16 +165,83 @@
         continue;
       end
       predicted = (port_wr_clock[writes] + longint'(cfg_timing.tcwl) + BurstPhases - 1) / 4;
-      timing_write_at(predicted + k, RegIrqStatus, IrqFillDone);
+      if (k <= 2) timing_write_at(predicted + FillDoneLag - 1 + k, RegIrqStatus, IrqFillDone);
+      else timing_read_run(predicted + k - 4, RegEccStatus, RegEccStatus, 3);
       wait_cycles(20);
       last_data = port_last(port_wrdata_cycle, from);
       ecc_expect(port_wr_clock.size() == writes + 1, $sformatf("%0d WRs for a one-line fill",
                                                                port_wr_clock.size() - writes));
       ecc_expect(last_data == predicted, $sformatf("last fill data phase in cycle %0d, the WR gives %0d", last_data,
                                                    predicted));
-      irq_check_trial("FILL_DONE", IrqFillDone, last_data, predicted + k);
+      if (k <= 2) irq_check_trial("FILL_DONE", IrqFillDone, last_data, FillDoneLag, predicted + FillDoneLag - 1 + k);
+      else begin
+        foreach (run_value[i]) begin
+          bit busy = !shown(last_data, run_access[i], FillBusyLag);
+          bit done = shown(last_data, run_access[i], FillDoneLag);
+          if (run_access[i] == last_data + FillBusyLag - 1) busy_hits[0]++;
+          if (run_access[i] == last_data + FillBusyLag) busy_hits[1]++;
+          if (run_access[i] == last_data + FillDoneLag - 1) done_hits[0]++;
+          if (run_access[i] == last_data + FillDoneLag) done_hits[1]++;
+          ecc_expect(((run_value[i] & EccStatusFillBusy) != 0) == busy && ((run_value[i] & EccStatusFillDone) != 0) == done,
+                     $sformatf("ECC_STATUS read in cycle %0d, last fill data phase in %0d: FILL_BUSY %0b, FILL_DONE %0b",
+                               run_access[i], last_data, (run_value[i] & EccStatusFillBusy) != 0,
+                               (run_value[i] & EccStatusFillDone) != 0));
+        end
+        u_apb.write_ok(RegIrqStatus, IrqFillDone);
+      end
     end
     irq_sweep_end("FILL_DONE");
+    ecc_expect(busy_hits[0] > 0 && busy_hits[1] > 0 && done_hits[0] > 0 && done_hits[1] > 0,
+               $sformatf("ECC_STATUS reads at L and L + 1: %0d, %0d, at L + 1 and L + 2: %0d, %0d", busy_hits[0],
+                         busy_hits[1], done_hits[0], done_hits[1]));
+  endtask
+
+  // RMW_COUNT read back to back over one partial write, the run started a cycle later in the second trial
+  task automatic ecc_rmw_timing();
+    int late_hits = 0;
+    int edge_hits = 0;
+
+    for (int trial = 0; trial < 2; trial++) begin
+      eph_burst_addr_t target = ecc_line(trial, 2, 1350);
+      logic [31:0] base;
+      longint base_access;
+      longint from;
+      longint write_cycle;
+      int writes;
+      eph_axi_txn t;
+
+      ecc_plant(target, random_line());
+      wait_cycles(8);
+      u_apb.read_ok(RegRmwCount, base);
+      base_access = cycle - 1;
+      from = cycle;
+      fork
+        ecc_write(target, random_line(), ecc_partial_strobes(), t);
+        timing_read_run(cycle + 3 + trial, RegRmwCount, RegRmwCount, 600);
+      join
+      write_cycle = -1;
+      writes = 0;
+      foreach (port_wr_clock[i])
+        if (port_wr_clock[i] >= 4 * from) begin
+          if (write_cycle < 0) write_cycle = port_wr_clock[i] / 4;
+          writes++;
+        end
+      if (writes != 1) begin
+        tb_error($sformatf("%0d WRs on the DFI for one partial write of line 0x%07x", writes, target));
+        continue;
+      end
+      foreach (run_value[i]) begin
+        int want = int'(base) + (shown(write_cycle, run_access[i], RmwLag) ? 1 : 0);
+        if (run_access[i] == write_cycle + RmwLag) edge_hits++;
+        if (run_access[i] == write_cycle + RmwLag - 1) late_hits++;
+        ecc_expect(int'(run_value[i]) == want, $sformatf("RMW_COUNT read in cycle %0d, WR in %0d: %0d, expected %0d",
+                                                          run_access[i], write_cycle, run_value[i], want));
+      end
+      ecc_expect(run_access[$] >= write_cycle + RmwLag, $sformatf("RMW_COUNT run ended in cycle %0d, WR in %0d",
+                                                                   run_access[$], write_cycle));
+    end
+    ecc_expect(edge_hits > 0 && late_hits > 0,
+               $sformatf("RMW_COUNT: %0d reads at WR + d, %0d at WR + d - 1", edge_hits, late_hits));
   endtask
 
   task automatic test_ecc_irq_timing();
@@ -178,4 +256,5 @@
     ecc_irq_sweep(0);
     ecc_irq_threshold_write();
     ecc_irq_fill_done();
+    ecc_rmw_timing();
   endtask
