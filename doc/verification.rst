@@ -474,13 +474,15 @@ counts in every run.
 Register access timing
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A register takes a port event of cycle ``c`` on the edge that ends cycle
-``c``, so the event shows from cycle ``c + 1``. A read whose access phase is
-in cycle ``A`` must return every event of the cycles up to ``A - 1`` and none
-of cycle ``A``. A read that returns the value of its setup cycle misses an
-event of cycle ``A - 1``, and a late one shows an event of cycle ``A``. The
-interface gives no other lag for these registers. The committed pointer has
-its own lag of four cycles, which r3_window checks.
+The registers below are checked against their delay ``d`` from the table
+in the interface's "Status timing" section. A read
+whose access phase is in cycle ``A`` must show every event of the cycles up
+to ``A - d`` and none later, so each check places one read at ``A = p + d - 1``,
+which must not show an event of cycle ``p``, and one at ``A = p + d``, which
+must. Reads run back to back, two cycles apart, so every sweep is made twice
+with the run moved by one cycle. A run that misses either placement fails.
+When a check fails, apb_read_timing prints the delays that every read of the
+run would have matched.
 
 .. list-table:: Events behind the registers
    :header-rows: 1
@@ -490,36 +492,64 @@ its own lag of four cycles, which r3_window checks.
      - Event and its cycle
    * - HOST_READS, LAT_MAX, LAT_SUM
      - R handshake of a single-beat burst answered OKAY, with the latency
-       from its AR handshake
+       from its AR handshake. COUNTER_CLEAR is written before each burst,
+       so LAT_MAX must step from 0
    * - ROW_HITS
      - RD to a row opened before the read's AR, with no other command on
        its bank or bank index in the run
    * - ORDER_ERRORS, ORDER_STREAMS, IRQ ORDER_ERROR
-     - the cycle the record is presented with its valid
+     - the cycle the record is presented with its valid. ORDER_ERRORS must
+       step by one for the record read in ORDER_STREAMS
    * - LOSS_TOTAL, LOSS_STREAM
      - each dropped record, in the cycle it is presented
    * - STATE.LOSS, IRQ LOSS
      - the first dropped record of an episode. The streams' bounds are held,
        so every later record is dropped too and the first one follows from
-       the final LOSS_STREAM count
+       the final LOSS_STREAM count. Every dropped record sets IRQ LOSS, so
+       the interrupt sweep drives one record more than the FIFO takes
    * - STATE Done and WRITES_BUSY low, IRQ CAPTURE_DONE
-     - the last write data phase of the half burst that DISARM leaves
+     - the last write data phase of the half burst that DISARM leaves, which
+       is the only capture burst in flight, so it is also ``s(K)``
+   * - STATE Triggered, TRIGGER_SEEN, IRQ TRIGGER
+     - the store of the trigger record after FORCE_TRIGGER, taken from the
+       first cycle with ``irq`` high, because the store has no port event
+   * - STATE.POWER, PD_ENTRIES, SR_ENTRIES
+     - PDE, SRE, PDX and SRX in the DFI command slots, with an idle
+       threshold of 40 cycles for power-down alone and then for
+       self-refresh alone, and a host read every 300 cycles
+   * - STATE.PHY_READY
+     - the first cycle with ``dfi_init_complete`` high after a reset in
+       which the PHY model holds it low
+   * - STATE.INIT_BUSY, STATE.INIT_DONE, IRQ INIT_DONE
+     - the RUN_INIT access phase, and ``E`` computed from the slot and wait
+       of the table's last command
    * - IRQ UPDATE_TIMEOUT
      - cycle ``r + phyupd_limit``, with the ack high in no cycle up to it
-   * - IRQ INIT_DONE
-     - taken from ``irq``, and checked not to show before the cycle that
-       holds the end of the last wait
-   * - IRQ ECC_UNCORRECTABLE, ECC_CORRECTED
-     - the cycle the log takes the codeword, found from ECC_LOG_CLEAR writes
-       alone. The count of the codeword is taken to step in that cycle
-   * - IRQ FILL_DONE
-     - the last write data phase of the fill's only WR
+   * - ECC logs, IRQ ECC_UNCORRECTABLE, ECC_CORRECTED
+     - the first ``dfi_rddata_valid`` cycle of a read whose beat 0 holds the
+       flipped codeword. The logs are checked by ECC_LOG_CLEAR writes
+   * - ECC_STATUS FILL_BUSY and FILL_DONE, IRQ FILL_DONE
+     - the FILL access phase, and the last write data phase of the fill's
+       only WR
+   * - RMW_COUNT
+     - the only WR on the DFI after a partial write
 
-A clearing write to IRQ_STATUS whose access phase is in cycle ``W`` leaves
-the bit set for ``W <= E``, where ``E`` is the event cycle, and clears it for
-``W > E``. ``irq`` is high from cycle ``E + 1``, and with ``W > E`` it falls in
-cycle ``W + 1``. Each sweep must place a clear one cycle before, in and one
-cycle after its event.
+A clearing write to IRQ_STATUS whose access phase is in cycle ``W`` must
+leave the bit set for ``W <= p + d - 1`` and clear it for ``W >= p + d``.
+``irq`` must rise in ``p + d`` and, after a clear, fall in ``W + 1``. Each
+sweep places a clear one cycle before, in and one cycle after the set cycle
+``p + d - 1``.
+
+The interface gives no delay for the trigger store, so its interrupt sweep
+places its clears against the store delay measured in its first trial and
+leaves out a trial whose store moved. A read in the cycle after a write's
+access phase cannot be made, so for a bit set by an APB write (INIT_BUSY,
+FILL_BUSY, the capture state after ARM) only the read at ``p + d`` is
+checked. An ARM with its access phase in ``p`` is checked to capture the
+records of cycles from ``p + 2`` on, with a record in each of ``p + 1`` to
+``p + 4``, three of them stored and none counted as lost. RECORDS, OLDEST
+and TRIG_ADDR have no port event and are not timed. The committed pointer
+has its own delay, which r3_window checks.
 
 ECC build
 ---------
