@@ -73,30 +73,6 @@ Failing tests and missed targets
        register polls by a cycle, which shifts the run. Seeds 2 to 4 gave
        exactly two each, so the case is marginal at this length. The test
        is listed in ``dv/tests/known_failing.txt``.
-   * - register and interrupt timing
-     - apb_read_timing, irq_set_timing and ecc_irq_timing fail on both
-       builds. They were measured before the register read path change. They compare
-       every read with the port events of the cycles before its access
-       phase, and every interrupt bit with a clearing write swept over its
-       event cycle (verification plan, register access timing). On seed 1
-       a read in cycle ``A`` shows the events of cycles up to ``A - 3`` for
-       ROW_HITS, ``A - 4`` or earlier for HOST_READS and LAT_SUM, ``A - 5``
-       for ORDER_ERRORS, STATE.LOSS and Done, and ``A - 6`` for LOSS_TOTAL
-       and LOSS_STREAM, where ``A - 1`` is required. LAT_MAX is on time.
-       STATE still shows Armed two cycles after the access phase of a
-       DISARM, and WRITES_BUSY falls before the state reaches Done.
-       IRQ_STATUS is set one cycle after its event for UPDATE_TIMEOUT
-       (counted from ``r + phyupd_limit``), ECC_UNCORRECTABLE and
-       FILL_DONE, two cycles after for ORDER_ERROR, three for LOSS and
-       ECC_CORRECTED, and four for CAPTURE_DONE. A write of
-       ``ce_threshold`` down to the count raises ``irq`` three cycles after
-       its access phase instead of in the next cycle. The interface names
-       the cycle for STATE.LOSS, IRQ_LOSS, ECC_UNCORRECTABLE and the bits set
-       on leaving the DFI.
-       For the counters, ORDER_ERROR, UPDATE_TIMEOUT and ECC_CORRECTED the
-       tests take the event's own cycle, so either the design or the
-       interface text must change. INIT_DONE, the ``_LO``/``_HI`` latches
-       and the refusals pass.
 
 Weaknesses found
 ----------------
@@ -122,17 +98,21 @@ Weaknesses found
        needs the trace buffer, the ingress lanes, the init player, the
        update unit and the fill unit to send their next-state condition
        instead of a registered pulse.
-   * - ECC_CORRECTED step
-     - ecc_irq_timing takes the cycle in which ECC_CORRECTED counts a
-       codeword to be the cycle in which the correctable log takes it,
-       because both act on a codeword found. The counter's own step was not
-       measured, so a design that counts three cycles after the take and
-       raises the bit with the count would show the same failure.
-   * - registers whose timing is not tested
+   * - ECC counters and logs
+     - ecc_irq_timing checks the ECC interrupts against the
+       ``dfi_rddata_valid`` cycle of the codeword and the logs by
+       ECC_LOG_CLEAR writes. No test reads ECC_CORRECTED, ECC_UNCORRECTABLE
+       or the log registers around that cycle.
+   * - registers whose timing is not fully tested
      - RECORDS, OLDEST and TRIG_ADDR change on hand-over to the write queue,
-       which no port shows, so no test places one of their changes in a read's
-       setup or access cycle. PHY_READY, INIT_BUSY, POWER, TRIGGER_SEEN and
-       the TRIGGER interrupt are not timed either.
+       which no port shows, so no test places one of their changes around a
+       read. The trigger store has no port event either, so TRIGGER_SEEN and
+       the TRIGGER interrupt are checked against the cycle in which ``irq``
+       rises. A read cannot have its access phase in the cycle after a
+       write's, so for INIT_BUSY, FILL_BUSY and the capture state after ARM
+       only the read at ``p + d`` is made. POWER reads 3 while the bus enters
+       or leaves a state, which has no port event, so apb_read_timing takes 3
+       in every read except the one right after a power command.
    * - return order in the latency budget
      - R data returns in AR order across all IDs, so every read accepted
        after a slow read waits for its data, which zero_loss prints as the
