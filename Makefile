@@ -139,13 +139,13 @@ sim-one:
 	  -f $(ONE_RTL_F) -f $(DV_F) --top-module eph_tb -GOnlyTest='"$(TEST)"' -Mdir $(BUILD)/one/obj -o ../Veph_one > $(BUILD)/one/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/one/build.log; exit 1; }
 
-# ONE_SIM may name another build, and RUN_ARGS adds plusargs to the run
+# ONE_SIM may name another build, SEED replaces the list's seed, and RUN_ARGS adds plusargs to the run
 ONE_SIM ?= $(BUILD)/one/Veph_one
 RUN_ARGS ?=
 
 test-one:
 	mkdir -p $(BUILD)/one
-	grep -w "^$(TEST)" $(ONE_LIST) | head -1 > $(BUILD)/one/list.txt
+	grep -w "^$(TEST)" $(ONE_LIST) | head -1 | awk '{ if ("$(SEED)" != "") $$2 = "$(SEED)"; print }' > $(BUILD)/one/list.txt
 	test -s $(BUILD)/one/list.txt
 	dv/run_tests.sh $(ONE_SIM) $(BUILD)/one/list.txt /dev/null $(BUILD)/one $(RUN_ARGS)
 

@@ -73,21 +73,18 @@ Weaknesses found
 
    * - Item
      - Reason
-   * - interrupt set timing
-     - Seven IRQ_STATUS bits are set later than the edge of the event they
-       report, because their causes arrive as registered pulses from other
-       units. TRIGGER, CAPTURE_DONE, INIT_DONE and FILL_DONE are one cycle
-       late, ORDER_ERROR two cycles and LOSS three cycles after the cycle of
-       the record. UPDATE_TIMEOUT is set one cycle after the update unit
-       registers the timeout, and that unit's own cycle was not compared
-       with r + ``phyupd_limit``. STATE.TRIGGER_SEEN, STATE.LOSS,
-       STATE.ORDER_ERROR and ECC_STATUS.FILL_DONE are set with their
-       interrupt, so they are late by the same amount. The architecture's
-       register section lists each bit. This was read from the RTL and has
-       not been measured by a test. Setting them at the event's edge
-       needs the trace buffer, the ingress lanes, the init player, the
-       update unit and the fill unit to send their next-state condition
-       instead of a registered pulse.
+   * - fields that disagree in one read
+     - The interface's status timing table gives each field its own delay,
+       so some pairs disagree for a cycle or two. STATE shows Stopping
+       with WRITES_BUSY already low at ``s(K) + 3``, STATE shows Triggered
+       and a valid TRIG_ADDR with TRIGGER_SEEN still low one cycle after the
+       trigger is stored, and ECC_STATUS shows FILL_BUSY and FILL_DONE both
+       low in the cycle after the last fill data phase. IRQ_STATUS.INIT_DONE
+       is set one cycle after STATE.INIT_DONE, and the uncorrectable log
+       leads the ECC_UNCORRECTABLE counter by one cycle. Firmware that polls
+       one field and then reads another can see these states. Each could be
+       closed in the unit that sends the event (the trace buffer, the fill
+       unit, the register unit); none was changed.
    * - ECC counters and logs
      - ecc_irq_timing checks the ECC interrupts against the
        ``dfi_rddata_valid`` cycle of the codeword and the logs by
