@@ -290,7 +290,7 @@ that switch, and while the current queue has no pending request. Cycles in
 which ``hold`` is asserted are not counted. A blocked read (partial
 forwarding) counts neither as waiting nor as due.
 
-The machine uses four conditions, computed from registered summaries:
+The machine uses five conditions, computed from registered summaries:
 
 * ``read_due``: an unblocked read has waited ``batch_time`` cycles, or
   ``batch_count`` unblocked reads wait, or a read cut from a batch waits,
@@ -302,6 +302,8 @@ The machine uses four conditions, computed from registered summaries:
   or the ingress reports pressure.
 * ``urgent_other``: the urgent owner belongs to the other queue and is a
   ready hit.
+* ``read_late``: an eligible host read has waited ``LateAge`` (866)
+  cycles.
 
 The ingress reports pressure when any stream FIFO holds at least
 ``fifo_depth - 8`` records. Records are lost in the stream FIFOs, not in the
@@ -355,9 +357,14 @@ because the tag window, rather than the queue, holds the trace buffer back.
    * - any
      - other mode
      - U urgent
-     - ``urgent_other``. From Prep or Read to Write the batch is dropped.
-       From Write or Prep to Read a batch is formed as at P1, and R3 is not
-       taken until that batch is done.
+     - ``urgent_other``. From Write or Prep to Read a batch is formed as at
+       P1, and R3 is not taken until that batch is done.
+   * - Write
+     - Read
+     - W5 late
+     - ``read_late``, no stream FIFO reports pressure, and the update state
+       is not Done. The batch is formed as at W3, and R3 is not taken until
+       that batch is done.
 
 Every transition out of Write, Prep or Read except P1 and P3 also needs
 ``switch_ok``. P1 and P3 do not switch the column mode. The machine is held
@@ -365,8 +372,10 @@ while ``hold`` is asserted and while the urgent owner belongs to the current
 mode and is a ready hit. No transition fires while it is held. A read
 leaves the batch when its RD issues. The batch is a bit per read entry, set
 at batch formation and cleared at RD issue or when the batch is dropped.
-When several transitions hold, the first row of the table names the one
-taken and counted.
+Every transition into Write (P3, R2, R3, R4 and U) drops the batch, so a
+batch bit is never set while the mode is Write, and a read left in the
+batch becomes a cut read. When several transitions hold, the first row of
+the table names the one taken and counted.
 
 The idle limit in ``switch_ok`` is needed because a phase may be unable to
 issue at all. In Prep the batch can own the banks of every pending write,
@@ -395,6 +404,9 @@ and without any assumption on when the rest of the scheduler issues:
   ready hit in Write or Prep takes it to Read within ``ModeIdleCycles`` + 1
   cycles unless P1 or P3 fires in that time. The urgent owner then issues
   first in the new mode, because it owns its bank and is a ready hit.
+* Late read: with ``read_late`` in Write, no FIFO pressure and the update
+  state not Done, the machine leaves Write within ``ModeIdleCycles`` + 1
+  cycles.
 
 Prep keeps issuing writes to every bank that the batch does not own, so the
 time spent opening the batch's rows costs the bus little. ``PrepLimit``
@@ -419,11 +431,23 @@ latency bound under the zero-loss load, so U does not fire there. Outside
 that load a read at ``age_cap`` is served with a whole batch, and R3 is held
 off for that batch so that one read a phase cannot become the steady state.
 
+W5 is the host read bound's own guard. Admission waits for capture room,
+and after stalls that follow each other (an update, then an urgent REFsb
+of capture's index, then a phase cut by R3) the room can stay closed for
+more than 600 cycles while the merger refills the write queue as fast as
+it drains. A read that has waited ``LateAge`` cycles is therefore served
+by a phase that does not wait for room. W5 takes every eligible read, so
+the late read is among the oldest of its batch, and R3 is held off so that
+the batch is not cut again. ``read_late`` is registered from a compare of
+each host entry's age with ``LateAge``, and the scrub read never sets it.
+``LateAge`` is derived under Host read latency (Budgets), and its cost to
+capture is a row of the loss budget.
+
 The proof in ``formal/sched_mode`` covers the mode machine alone at 4 reads
-and 4 writes, unbounded, with the ready-stage summaries and column commands
-as free inputs, kept consistent with each other. It proves the bounds
-above, that a read phase starts only when it is admitted, that no phase
-is admitted for fewer than ``batch_min`` reads of room, that a cut read
+and 4 writes, unbounded, with the ready-stage summaries, ``read_late`` and
+column commands as free inputs, kept consistent with each other. It proves
+the bounds above, that a read phase starts only when it is admitted, that
+no phase is admitted for fewer than ``batch_min`` reads of room, that a cut read
 makes the next phase due, that an update's phase is admitted only against
 the update's room, and that an update's drain is never reported in Prep or
 while a read phase has reads left.
@@ -511,10 +535,11 @@ capture bank.
 ``batch_min`` is the smallest phase that pays for its own stop at the
 slowest measured drain (Budgets). A read that was in a batch when R3, P3
 or U ended it, or that left the batch by the REFsb rule below, is a cut
-read. While a cut read waits, ``read_due`` holds, and the cut read heads
-the next batch. That phase still needs ``admit``, so it comes once the room
+read. While a cut read waits, ``read_due`` holds, and the cut read heads the
+next batch. That phase still needs ``admit``, so it comes once the room
 covers ``batch_min`` reads, not at once, which is what keeps one- and
-two-read phases from following each other.
+two-read phases from following each other. Only W5 serves a cut read
+without ``admit``, once it is late.
 
 R3 ends a read phase on FIFO pressure or with the write queue at
 ``wm_high``. An admitted phase ends at most at ``wm_high`` - 5 unless it
@@ -586,8 +611,8 @@ is high.
    when ``wm_low`` - ``write_count`` covers the cost of every eligible
    waiting read, so that the phase ends at or below ``wm_low``, or when
    ``UpdateForce`` cycles have passed since r, whatever the cost. Both
-   take every eligible read. W3 and W4 in Drain are the update's phase as
-   well. Drain then moves to Phase. With no unblocked read waiting and the
+   take every eligible read. W3, W4 and W5 in Drain are the update's phase
+   as well. Drain then moves to Phase. With no unblocked read waiting and the
    write queue at or below ``wm_low``, Drain moves straight to Done.
 3. Quiesce. Phase moves to Done when the mode returns to Write or the
    update's batch is done. In Done,
@@ -651,11 +676,10 @@ goes to exactly one term, in this order of precedence: update while
 ``hold`` is high, refresh while a refresh of the read's index is requested
 or running,
 then wait to admission while its batch bit is clear, Prep while the mode
-is Prep, Read until its RD is on the DFI, and RD to data after it. A read
-dropped with its batch by P3 or U counts as waiting for admission until its
-next batch. R2 and R3 do not drop the batch, so a read that R3 leaves behind
-keeps its batch bit until the next batch forms, and its cycles in the write
-phase between count as Read. The terms add up to the latency.
+is Prep, Read until its RD is on the DFI, and RD to data after it. Every
+return to Write drops the batch, so a read that a phase leaves behind
+counts as waiting for admission until its next batch, and the Read term
+holds only cycles in Read. The terms add up to the latency.
 
 Pipeline
 ~~~~~~~~
@@ -1121,8 +1145,12 @@ term and does not stop capture.
        stop
      - 40 + 58 = 98
      - 102 cycles
+   * - W5 phase just after a phase cut by R3: the first WR is 5 cycles
+       after R3, and W5 stops capture for at most 101 + 5 cycles, 36 bursts
+     - 72 + 36 = 108
+     - 132 cycles
 
-Every case stays inside the 156 cycles. Three cases are not covered. The
+Every case stays inside the 156 cycles. Four cases are not covered. The
 update's phase taken at ``UpdateForce`` with the write queue above 20
 (possible only with a drain slower than 0.144 burst a cycle) ends above
 ``wm_low``, and each burst over 20 costs 3 cycles of the margin. An urgent
@@ -1130,7 +1158,12 @@ refresh of capture's index during an update's drain delays the drain by 46
 bursts (320 cycles) and can bring ``UpdateForce`` early. It needs the debt
 at ``refresh_limit`` (four rounds), which the zero-loss run reports as
 ``REF_MAX_POSTPONE``. A drain slower than measured quiesces at the deadline
-above ``wm_low``.
+above ``wm_low``. A W5 phase that starts with a backlog above 80 bursts
+stalls the merger for more than 156 cycles. Within the covered cases the
+backlog is that high only just after an update's stop or an urgent REFsb
+of capture's index, and W5 then needs a read that arrived about 870
+cycles earlier and was not served since, which takes two such stalls in
+that time.
 
 Between stalls the spare bus drains the backlog at 0.144 burst a cycle.
 The 62 bursts an update leaves are gone within about 540 cycles, and the
@@ -1156,6 +1189,22 @@ durations used are these.
   cycles at 0.144.
 * RD to first R beat: tCL + 8 clocks, the pipeline and the return path, 25
   cycles.
+* W5: a read still waiting at ``LateAge`` (866) reaches Read within
+  ``ModeIdleCycles`` + 1 cycles, at a latency of at most 891 cycles (the
+  age counts from the read queue insert, and the AR handshake, the insert
+  stage and the registered ``read_late`` add 8 cycles).
+
+``LateAge`` is the limit less every term that can follow it: RD to data
+(26 cycles on the ECC build), the scrub RD and ACT that may go ahead of a
+host command in the phase (6), Read (101, because the late read is among
+the oldest of its batch and older reads of its bank add at most two chain
+links), the switch (17) and the 8 cycles above, so ``LateAge`` is
+1,024 - 26 - 6 - 101 - 17 - 8 = 866. Every read that is eligible when it
+reaches ``LateAge`` has its first beat within 1,024 cycles whatever the
+drain rate and whatever held admission before, unless the machine is held
+(``hold`` or an urgent owner of the current mode), a stream FIFO reports
+pressure or its index is refreshed at ``refresh_limit`` in its last 158
+cycles.
 
 .. list-table:: Read latency terms, cycles
    :header-rows: 1
@@ -1170,10 +1219,10 @@ durations used are these.
      - D
    * - wait to admission
      - 320
-     - 705
+     - 697
      - 632
      - 573
-     - 731
+     - 726
      - 319
    * - refresh
      - 0
@@ -1184,10 +1233,10 @@ durations used are these.
      - 138
    * - Prep
      - 60
+     - 0
      - 64
      - 64
      - 64
-     - 128
      - 64
    * - Read
      - 20
@@ -1212,10 +1261,10 @@ durations used are these.
      - 25
    * - total
      - 425
-     - 1,021
+     - 949
      - 948
      - 715
-     - 1,038
+     - 969
      - 647
 
 The cases are the following.
@@ -1224,33 +1273,33 @@ The cases are the following.
   update was requested as a full read queue's phase ended at ``wm_high``.
   Both the update's batch and the next one hold a chain of three reads in a
   capture bank. The read waits for the update's phase (170), the stop (174,
-  the update term) and the recovery to 25 (535), and is then the oldest read
-  of the next phase. It is 3 cycles inside the limit.
+  the update term) and the recovery toward 25, which would admit the next
+  phase after 535 cycles. W5 takes the read first, at a latency of 871, and
+  it is the oldest read of that phase. Without W5 it would reach 1,021.
 * A1: the same with one link in a capture bank, the common case.
 * B: a read accepted as an ordinary phase forms without it, with an update
   requested then. The phase under way runs (170), the drain brings the queue
   from 64 to 6 for a full read queue's update phase (403), and the read is
   the oldest of that phase.
-* C: a read cut by capture pressure as the third of a chain in a capture
-  bank, just before its RD (101 cycles into Read), in a phase that
+* C: a read cut by capture pressure or by R3 as the third of a chain in a
+  capture bank, just before its RD (101 cycles into Read), in a phase that
   followed a full one. It waits for the phase before it and the drain to
-  25 (405), is cut, waits for the drain from 72 to 25 (326) and is then the
-  oldest of the next phase. This case is over the limit. It needs FIFO
-  pressure in a phase admitted with ``read_headroom``, which the zero-loss
-  load does not give, or an urgent refresh of the read's index.
+  25 (405), is cut at a latency of 570, and waits in Write until W5 at 891
+  at the latest, where it is the oldest read of its bank (Read 53). The
+  drain from 72 to 25 alone would have taken 326 cycles and given 1,038.
 * D: a read whose index's REFsb is requested in the cycle before it falls
   due. Admission waits for the refresh, and the read is the third of a
   capture-bank chain.
 
-``age_cap`` is not part of the bound. The latest RD of the covered cases is
-at 996 cycles, below ``age_cap``. The bound assumes the measured drain rate
-and no urgent refresh of the read's own index. A read behind three older
-reads to other rows of its bank is left out of a batch and heads the next
-one, which adds a
-phase and its drain (about 400 cycles) to its wait. The budget does not
-cover it after an update. With reads spread over 32 banks, four of the
-first dozen reads after an update share a bank in about one update in a
-hundred.
+``age_cap`` is not part of the bound. The latest RD of the bound is at 998
+cycles, below ``age_cap``. The cases above use the measured drain rate, and
+W5 covers a slower drain and stalls that follow each other, such as an
+urgent REFsb of capture's index just after an update, which left two reads
+of the ECC scrub test 633 cycles in Write after R3 cut them. A read behind
+three older reads to other rows of its bank is not eligible, so it is left
+out of a batch, W5 included, and heads the next one. It is not covered
+after an update. With reads spread over 32 banks, four of the first dozen
+reads after an update share a bank in about one update in a hundred.
 
 R data returns in AR order, so a read's first beat also waits for the data
 of every older read. Each older read was accepted earlier and meets its own
@@ -1306,14 +1355,11 @@ add up.
      - 860
      - 1 to 10
 
-The measured wait exceeds its row by 53 cycles and Read by 559, while every
-total stays 161 cycles or more under the budget's worst case. The Read term
-counts every cycle a read's batch bit is set before its RD, and the slowest
-read of seed 1 spent 598 of its 635 Read cycles with the mode in Write: a
-read that R3 left behind keeps its batch bit through the write phase until
-the next batch forms (Observed signals, above), so the budget's wait and
-Read rows cannot be compared one by one for such a read. Prep measured one
-cycle over its row, which was not analysed.
+The table was measured before returns to Write dropped the batch. The
+measured wait exceeds its row by 53 cycles and Read by 559, because the
+slowest read of seed 1 spent 598 of its 635 Read cycles with the mode in
+Write, which that accounting counted as Read. Prep measured one cycle over
+its row, which was not analysed.
 
 A read that addresses a bank where capture has a row open closes that row.
 The capture write that follows pays tRP and tRCD in that bank group, whose
@@ -1394,7 +1440,7 @@ Policy reset values
        cycles to case A of the latency budget
    * - ``age_cap``
      - 1,000
-     - above the latest RD of the latency budget (996), so only starved
+     - above the latest RD of the latency budget (998), so only starved
        requests reach it
    * - ``capture_age_cap``
      - 192
@@ -1949,6 +1995,8 @@ the ECC build changes them by the amounts below.
   latency budget grows from 939 to 956 cycles, 68 under the limit, and its
   RD issues by cycle 930, before ``age_cap``. A phase made due by the scrub
   alone forms only while no host read waits, so it is not inside this case.
+  ``LateAge`` already counts the decode cycle and the scrub's RD and ACT,
+  so the W5 bound of 1,024 cycles holds on the ECC build as stated.
 * Loss: a scrub RD adds 2 cycles to a read phase and a queued write-back
   one burst, 5 cycles of merger margin in all, so the worst merger stall
   grows from 108 to 113 of 156 cycles. A phase made due by the scrub alone
