@@ -58,6 +58,7 @@ module eph_sched_batch
 
     // read phase admission, from registered bits
     output logic read_cut,
+    output logic read_late,
     output logic [CountWidth-1:0] eligible_count,
     output logic [BanksPerGroup-1:0] due_index,
     output logic [BanksPerGroup-1:0] read_index,
@@ -239,13 +240,13 @@ module eph_sched_batch
     else batch <= batch & ~read_issued & ~trimmed;
   end
 
-  // Cut reads: left in a dropped batch, or in one that Write returned to, or trimmed. They stay
+  // Cut reads: left in a dropped batch, which every return to Write is, or trimmed. They stay
   // cut until their RD or until a batch takes them again. The scrub read is never cut.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cut <= '0;
     else if (batch_form) cut <= cut & ~taken & rq_pending & ~read_issued;
     else
-      cut <= (cut | trimmed | ((batch_drop || mode == ModeWrite) ? batch : '0)) & rq_pending &
+      cut <= (cut | trimmed | (batch_drop ? batch : '0)) & rq_pending &
           ~read_issued & Host;
   end
 
@@ -291,6 +292,7 @@ module eph_sched_batch
       ref_due_hold <= 1'b0;
       capture_depth <= '0;
       other_depth <= '0;
+      read_late <= 1'b0;
     end else begin
       logic [CountWidth-1:0] count;
       logic [BanksPerGroup-1:0] batched;
@@ -298,15 +300,18 @@ module eph_sched_batch
       logic [BanksPerGroup-1:0] waiting;
       logic [2:0] held_depth;
       logic [2:0] free_depth;
+      logic late;
       count = '0;
       batched = '0;
       due = '0;
       waiting = '0;
       held_depth = '0;
       free_depth = '0;
+      late = 1'b0;
       for (int entry = 0; entry < Entries; entry++) begin
         if (Host[entry]) begin
           count += CountWidth'(eligible[entry]);
+          if (eligible[entry] && 32'(rq_age[entry]) >= 32'(LateAge)) late = 1'b1;
           if (batch[entry]) batched[rq_addr[entry].bank] = 1'b1;
           if (rq_pending[entry]) begin
             waiting[rq_addr[entry].bank] = 1'b1;
@@ -326,6 +331,7 @@ module eph_sched_batch
       ref_due_hold <= ref_valid && !ref_req.all && (due & ref_pending_index) != '0;
       capture_depth <= held_depth;
       other_depth <= free_depth;
+      read_late <= late;
 
       // a chain of batch reads in one bank is ready once its first link hits
       batch_rows_open <= !batch_form && (count_bank & ~count_hit_bank) == '0;
@@ -347,6 +353,10 @@ module eph_sched_batch
   // a batch read is pending and unblocked
   eph_sched_batch_pending :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (batch & ~rq_pending) == '0);
+
+  // every return to Write drops the batch, so no batch bit is set in Write
+  eph_sched_batch_none_in_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mode == ModeWrite |-> batch == '0);
 
   // the scrub read is never cut, and never shares its bank with a host batch read it joined
   if (CFG.ecc != 0) begin : g_scrub_checks

@@ -116,6 +116,7 @@ module eph_sched_candidates
 
     // read phase admission
     output logic read_cut,
+    output logic read_late,
     output logic [RqCountWidth-1:0] eligible_count,
     output logic [BanksPerGroup-1:0] due_index,
     output logic [BanksPerGroup-1:0] read_index,
@@ -265,6 +266,7 @@ module eph_sched_candidates
       .batch_all_hit(batch_all_hit),
       .batch_index(batch_index),
       .read_cut(read_cut),
+      .read_late(read_late),
       .eligible_count(eligible_count),
       .due_index(due_index),
       .read_index(read_index),

@@ -36,6 +36,7 @@ module eph_sched_mode
 
     // admission
     input logic read_cut,
+    input logic read_late,
     input logic [RqCountWidth-1:0] eligible_count,
     input logic [RqCountWidth-1:0] read_fit,
     input logic [RqCountWidth-1:0] update_fit,
@@ -88,7 +89,7 @@ module eph_sched_mode
   update_state_e update_state;
   logic urgent_other;
   logic urgent_held;
-  logic urgent_batch;
+  logic uncut_batch;
   eph_mode_e mode_next;
   eph_mode_exit_e exit_next;
 
@@ -132,6 +133,7 @@ module eph_sched_mode
                    idle_cycles >= IdleWidth'(ModeIdleCycles))
             exit_next = ExitW4;
           else if (switch_ok && urgent_other) exit_next = ExitU;
+          else if (switch_ok && read_late && !capture_pressure && !update_done) exit_next = ExitW5;
         end
         ModePrep: begin
           // The rows of batch reads in capture's own banks open only in Read, so the switch
@@ -145,7 +147,7 @@ module eph_sched_mode
         end
         ModeRead: begin
           if (switch_ok && write_hit && !batch_any) exit_next = ExitR2;
-          else if (switch_ok && write_hit && capture_critical && !urgent_batch) exit_next = ExitR3;
+          else if (switch_ok && write_hit && capture_critical && !uncut_batch) exit_next = ExitR3;
           else if (switch_ok && write_hit && !read_any) exit_next = ExitR4;
           else if (switch_ok && urgent_other) exit_next = ExitU;
         end
@@ -157,7 +159,7 @@ module eph_sched_mode
   always_comb begin
     unique case (exit_next)
       ExitP1: mode_next = ModePrep;
-      ExitW3, ExitW4, ExitP2: mode_next = ModeRead;
+      ExitW3, ExitW4, ExitW5, ExitP2: mode_next = ModeRead;
       ExitP3, ExitR2, ExitR3, ExitR4: mode_next = ModeWrite;
       ExitU: mode_next = (mode == ModeRead) ? ModeWrite : ModeRead;
       default: mode_next = mode;
@@ -167,10 +169,10 @@ module eph_sched_mode
   // P1 and P3 keep the column mode
   assign column_switch = mode_write != (mode_next != ModeRead);
 
-  // batch bits follow on the same edge as the mode
-  assign batch_form = (exit_next inside {ExitP1, ExitW3, ExitW4}) ||
+  // batch bits follow on the same edge as the mode, and every return to Write drops them
+  assign batch_form = (exit_next inside {ExitP1, ExitW3, ExitW4, ExitW5}) ||
       (exit_next == ExitU && mode != ModeRead && mode != ModePrep);
-  assign batch_drop = (exit_next == ExitP3) || (exit_next == ExitU && mode == ModeRead);
+  assign batch_drop = mode != ModeWrite && mode_next == ModeWrite;
   assign batch_size = (exit_next == ExitP1 && !update_due) ? read_fit : '1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,7 +182,7 @@ module eph_sched_mode
       mode_exit <= ExitNone;
       idle_cycles <= '0;
       prep_cycles <= '0;
-      urgent_batch <= 1'b0;
+      uncut_batch <= 1'b0;
       read_phase_start <= 1'b0;
     end else begin
       mode <= mode_next;
@@ -202,9 +204,9 @@ module eph_sched_mode
       else if (mode == ModePrep && !hold && prep_cycles != PrepWidth'(PrepLimit))
         prep_cycles <= prep_cycles + 1'b1;
 
-      // a read at age_cap is served with its whole batch
-      if (exit_next == ExitU && mode_next == ModeRead) urgent_batch <= 1'b1;
-      else if (mode_next != ModeRead || !batch_any) urgent_batch <= 1'b0;
+      // a read at age_cap or LateAge is served with its whole batch
+      if (exit_next inside {ExitU, ExitW5} && mode_next == ModeRead) uncut_batch <= 1'b1;
+      else if (mode_next != ModeRead || !batch_any) uncut_batch <= 1'b0;
     end
   end
 
@@ -291,13 +293,23 @@ module eph_sched_mode
   // capture bound: critical capture ends a read phase once a write is a ready hit
   eph_mode_capture_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      mode == ModeRead && capture_critical && write_hit && switch_ok && !urgent_batch && !hold &&
+      mode == ModeRead && capture_critical && write_hit && switch_ok && !uncut_batch && !hold &&
       !urgent_held |=> mode == ModeWrite);
 
   // urgent bound: an urgent ready hit of the other mode ends a phase free to switch
   eph_mode_urgent_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       urgent_other && switch_ok && !hold |-> exit_next != ExitNone);
+
+  // late-read bound: a late read ends a write phase free to switch
+  eph_mode_late_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      mode == ModeWrite && read_late && switch_ok && !hold && !urgent_held && !capture_pressure &&
+      !update_done |=> mode == ModeRead || mode == ModePrep);
+
+  eph_mode_late_only :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      exit_next == ExitW5 |-> read_late && !capture_pressure);
 
   // one read phase for each update
   eph_mode_update_one_phase :

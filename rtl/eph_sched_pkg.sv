@@ -25,6 +25,11 @@ package eph_sched_pkg;
   // cycles a batch may spend opening its rows before the read phase starts
   localparam int PrepLimit = 64;
 
+  // Age at which a waiting host read takes the mode to Read without admission (W5): the
+  // 1,024-cycle read limit less RD to data 26, scrub RD and ACT 6, Read 101, the switch 17 and
+  // the insert and summary stages 8.
+  localparam int LateAge = 866;
+
   // Read phase admission. A phase of n reads stops capture writes for 20 + 2n cycles, or for
   // the floor of its deepest chain, and capture adds one burst every 3 cycles meanwhile.
   localparam int StopBase = 20;
@@ -74,7 +79,8 @@ package eph_sched_pkg;
     ExitR2 = 4'd6,
     ExitR3 = 4'd7,
     ExitR4 = 4'd8,
-    ExitU = 4'd9
+    ExitU = 4'd9,
+    ExitW5 = 4'd10
   } eph_mode_exit_e;
 
   // a column command on its way to the DFI

@@ -98,6 +98,7 @@ module eph_scheduler
   logic scrub_phase;
   logic scrub_wanted;
   logic read_cut;
+  logic read_late;
   logic [RqCountWidth-1:0] eligible_count;
   logic [RqCountWidth-1:0] read_fit;
   logic [RqCountWidth-1:0] update_fit;
@@ -282,6 +283,7 @@ module eph_scheduler
       .batch_index(batch_index),
       .index_busy(index_busy),
       .read_cut(read_cut),
+      .read_late(read_late),
       .eligible_count(eligible_count),
       .due_index(due_index),
       .read_index(read_index),
@@ -336,6 +338,7 @@ module eph_scheduler
       .capture_pressure(capture_pressure),
       .update_prepare(update_prepare),
       .read_cut(read_cut),
+      .read_late(read_late),
       .eligible_count(eligible_count),
       .read_fit(read_fit),
       .update_fit(update_fit),

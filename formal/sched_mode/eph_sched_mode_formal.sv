@@ -21,6 +21,7 @@ module eph_sched_mode_formal
     input logic capture_pressure,
     input logic update_prepare,
     input logic read_cut,
+    input logic read_late,
     input logic [2:0] eligible_count,
     input logic [2:0] read_fit,
     input logic [2:0] update_fit,
@@ -105,6 +106,7 @@ module eph_sched_mode_formal
       .capture_pressure(capture_pressure),
       .update_prepare(update_prepare),
       .read_cut(read_cut),
+      .read_late(read_late),
       .eligible_count(eligible_count),
       .read_fit(read_fit),
       .update_fit(update_fit),
@@ -161,6 +163,7 @@ module eph_sched_mode_formal
     assume (!(owner_hit && !owner_read) || write_hit);
     assume (eligible_count <= read_count);
     assume (!read_cut || host_any);
+    assume (!read_late || eligible_count != 0);
     assume (read_fit <= 3'd4 && update_fit <= 3'd4);
     assume (wm_low < wm_high && wm_high <= 3'd4 && batch_count != 0 && batch_min <= 3'd4);
     if (!in_reset) begin
@@ -193,6 +196,7 @@ module eph_sched_mode_formal
   logic [6:0] prep_age;
   logic prep_over_prev;
   logic urgent_batch_seen;
+  logic late_prev;
   logic [6:0] critical_wait;
   logic [6:0] urgent_write_wait;
   logic [6:0] urgent_read_wait;
@@ -226,6 +230,7 @@ module eph_sched_mode_formal
       prep_age <= '0;
       prep_over_prev <= 1'b0;
       urgent_batch_seen <= 1'b0;
+      late_prev <= 1'b0;
       critical_wait <= '0;
       urgent_write_wait <= '0;
       urgent_read_wait <= '0;
@@ -259,8 +264,10 @@ module eph_sched_mode_formal
       if (mode != ModePrep) prep_age <= '0;
       else if (!hold && prep_age != '1) prep_age <= prep_age + 1'b1;
       prep_over_prev <= mode == ModePrep && prep_age >= 7'(PrepLimit) && !held;
+      late_prev <= mode == ModeWrite && !held && read_late && switch_ok && !capture_pressure &&
+          update_step != 2'd3;
 
-      if (mode_exit == ExitU && mode == ModeRead) urgent_batch_seen <= 1'b1;
+      if (mode_exit inside {ExitU, ExitW5} && mode == ModeRead) urgent_batch_seen <= 1'b1;
       else if (mode != ModeRead || !batch_any) urgent_batch_seen <= 1'b0;
       critical_wait <= (mode == ModeRead && capture_critical && write_hit && !held &&
                         !urgent_batch_seen && critical_wait != '1) ? critical_wait + 1'b1 : '0;
@@ -293,6 +300,8 @@ module eph_sched_mode_formal
       if (scrub_phase) assert (mode != ModeWrite);
       // Prep bound
       if (prep_over_prev) assert (mode != ModePrep);
+      // late-read bound
+      if (late_prev) assert (mode != ModeWrite);
       assert (critical_wait <= 7'(ModeIdleCycles + 1));
       assert (urgent_write_wait <= 7'(ModeIdleCycles + 1));
       assert (urgent_read_wait <= 7'(ModeIdleCycles + 1));
