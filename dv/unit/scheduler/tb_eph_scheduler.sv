@@ -990,8 +990,8 @@ module tb_eph_scheduler;
       $fatal(1, "flood: no read phase through Prep");
     drain(3000, "flood");
 
-    // above the admission level no read phase starts, so the age cap decides
-    restart("row-hit flood above the admission level, served through the age cap");
+    // above the admission level no read phase is admitted, so the late read decides
+    restart("row-hit flood above the admission level, served once the read is late");
     for (int i = 0; i < 40; i++) begin
       int id;
       push(1, i % BankGroups, 5, i, id);
@@ -1000,12 +1000,13 @@ module tb_eph_scheduler;
     flood(3000, AdmitLevel + 8, r);
     if (!issue_time.exists(r)) $fatal(1, "flood: read never issued");
     waited = issue_cycle[r] - insert_cycle[r];
-    $display("  read waited %0d cycles (age cap %0d), switches%s", waited, policy.age_cap,
+    $display("  read waited %0d cycles (late at %0d), switches%s", waited, eph_sched_pkg::LateAge,
              switch_list(start));
-    if (waited < int'(policy.age_cap) || waited > int'(policy.age_cap) + 60)
-      $fatal(1, "flood: read not served through the age cap");
-    if (took_exit(eph_sched_pkg::ExitP1, start) || !took_exit(eph_sched_pkg::ExitU, start))
-      $fatal(1, "flood: the urgent read did not switch the mode by U");
+    if (waited < eph_sched_pkg::LateAge ||
+        waited > eph_sched_pkg::LateAge + eph_sched_pkg::ModeIdleCycles + 1 + 101 + 8)
+      $fatal(1, "flood: read not served once late");
+    if (took_exit(eph_sched_pkg::ExitP1, start) || !took_exit(eph_sched_pkg::ExitW5, start))
+      $fatal(1, "flood: the late read did not switch the mode by W5");
     drain(3000, "flood");
   endtask
 
@@ -1898,6 +1899,7 @@ module tb_eph_scheduler;
     test_short_phase();
     test_chain_limit();
     test_cut_read();
+    test_late_read();
     test_refsb_trim();
     test_update_steps();
     if (CFG.ecc != 0) test_scrub();

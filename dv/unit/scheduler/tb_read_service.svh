@@ -183,6 +183,54 @@
     drain(4000, "cut");
   endtask
 
+  // A read that R3 leaves behind while admission stays closed is served by W5 once it has waited
+  // LateAge cycles. Before W5 it waited for U at age_cap, past the read limit. The batch is
+  // dropped at R3, so no batch bit stays set in Write.
+  task automatic test_late_read();
+    int start;
+    int count;
+    int first;
+    int last;
+    int waited;
+    int bound;
+    restart("late read: W5 serves a cut read while admission stays closed");
+    first = next_id + 1;
+    enter_read_batch(24, "late");
+    last = next_id - 1;
+    start = cycle;
+    capture_pressure = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      int id;
+      push(1, 2, 4, 20 + i, id);
+    end
+    expect_exit(eph_sched_pkg::ExitR3, start, 200, "late");
+    step(3);
+    if (!dut.u_candidates.read_cut) $fatal(1, "late: no cut read after R3");
+    if (batch_reads() != 0) $fatal(1, "late: %0d batch bits left in Write", batch_reads());
+    capture_pressure = 1'b0;
+
+    // writes keep flowing and the headroom check keeps every ordinary phase out
+    capture_headroom_low = 1'b1;
+    count = 0;
+    write_stream(1500, count, last);
+    capture_headroom_low = 1'b0;
+    if (!issue_time.exists(last)) $fatal(1, "late: cut read never issued, switches%s",
+                                         switch_list(start));
+
+    // bound: LateAge, the switch, Read and the age flag's stages
+    waited = 0;
+    for (int id = first; id <= last; id++)
+      if (issue_cycle[id] - insert_cycle[id] > waited) waited = issue_cycle[id] - insert_cycle[id];
+    bound = eph_sched_pkg::LateAge + eph_sched_pkg::ModeIdleCycles + 1 + 101 + 8;
+    $display("  slowest cut read issued %0d cycles after its insert, bound %0d, switches%s", waited,
+             bound, switch_list(start));
+    if (waited > bound) $fatal(1, "late: a cut read waited %0d cycles, bound %0d", waited, bound);
+    if (took_exit(eph_sched_pkg::ExitU, start) || took_exit(eph_sched_pkg::ExitP1, start))
+      $fatal(1, "late: served by U or P1, not W5");
+    expect_exit(eph_sched_pkg::ExitW5, start, 0, "late");
+    drain(4000, "late");
+  endtask
+
   // A REFsb below the limit requested just after a batch formed takes the batch reads of its
   // index out of the batch, as cut reads.
   task automatic test_refsb_trim();
