@@ -80,7 +80,9 @@
       if (rs_state_start < 0) rs_state_start = cycle;
       rs_state.push_back(state);
       if (batch != rs_batch_seen) begin
+        // the block's variables are static, so the list is emptied for each snapshot
         longint keys[$];
+        keys.delete();
         for (int i = 0; i < CFG.rq_depth; i++)
           if (batch[i])
             keys.push_back(rs_key(int'(probe_rq_addr[i].bg),
