@@ -1323,7 +1323,7 @@ add up.
      - Measured
      - Seeds
    * - wait to admission
-     - 705
+     - 726
      - 758
      - 1 to 10
    * - refresh
@@ -1335,8 +1335,8 @@ add up.
      - 65
      - 1 to 10
    * - Read
-     - 101
-     - 660
+     - 154
+     - 91
      - 1 to 10
    * - update
      - 174
@@ -1351,15 +1351,15 @@ add up.
      - 796
      - 1 to 10
    * - total
-     - 1,021
+     - 969
      - 860
      - 1 to 10
 
-The table was measured before returns to Write dropped the batch. The
-measured wait exceeds its row by 53 cycles and Read by 559, because the
-slowest read of seed 1 spent 598 of its 635 Read cycles with the mode in
-Write, which that accounting counted as Read. Prep measured one cycle over
-its row, which was not analysed.
+The measured wait exceeds its row by 32 cycles and Prep by one, which was
+not analysed. Every total stays 109 cycles or more under the budget's worst
+case, and no W5 phase was taken on these seeds. An earlier measurement gave
+660 cycles of Read, because the testbench counted a read as in its batch
+from its first batch to its RD.
 
 A read that addresses a bank where capture has a row open closes that row.
 The capture write that follows pays tRP and tRCD in that bank group, whose

@@ -768,9 +768,10 @@ test is listed there too.
      - The scrub read joins a batch only if no host batch read addresses
        its bank. The latency and loss budgets now also count the scrub RD
        in the previous phase and a queued write-back: 956 cycles and a
-       113-cycle merger stall.
-     - ecc_zero_loss, ecc_scrub_host_bank (fails, see known issues) and
-       ecc_scrub_host_bank_dense
+       113-cycle merger stall. That bound did not hold after an update and
+       an urgent REFsb of capture's index, and the late-read exit W5 now
+       bounds every eligible read at 1,024 cycles.
+     - ecc_zero_loss, ecc_scrub_host_bank and ecc_scrub_host_bank_dense
    * - E4
      - A phase made due by the scrub alone for a line in capture's bank
        index reaches the idle limit of R2 before its RD, because the PRE

@@ -1263,8 +1263,8 @@ first prepares the update in three steps. A read phase under way at r runs
 to its end, and no other read phase is decided from cycle r on except the
 update's own. The write queue is drained toward ``wm_low``. The update's
 read phase then takes every unblocked waiting read (as limited below), once
-``wm_low`` less the write queue's entries covers its cost or, at the
-latest, ``phyupd_limit`` - 202 cycles after r. Last, the scheduler stops
+``wm_low`` less the write queue's entries covers its cost, when a read is
+late (W5), or at the latest ``phyupd_limit`` - 202 cycles after r. Last, the scheduler stops
 issuing at the first cycle after that phase (or at once if no unblocked
 read waits) in which the mode is Write, or Read with no unblocked read
 pending, and the write queue holds at most ``wm_low`` entries, and at the
@@ -1344,7 +1344,9 @@ queued for a cycle, has fewer than three older pending reads to other
 rows of its bank, and its bank index has no REFsb requested that is not at the
 refresh limit. A batch read whose bank index gets such a REFsb leaves the
 batch. A read that leaves a batch unserved (R3, P3, U or this rule) makes
-the next read phase due. Capture is critical when the write queue holds at
+the next read phase due. Every return to Write ends the batch. A host read
+that has waited 866 cycles and is eligible is late, and takes the mode to
+Read without admission (W5). Capture is critical when the write queue holds at
 least ``wm_high`` entries or a stream FIFO holds ``fifo_depth`` - 8 records
 or more.
 
@@ -1395,8 +1397,14 @@ or more.
      - other mode
      - U urgent
      - the urgent owner is of the other mode's queue and a ready hit. To
-       Write it drops the batch. To Read it forms one, and R3 is not taken
-       until that batch is done.
+       Read it forms a batch, and R3 is not taken until that batch is done.
+   * - Write
+     - Read
+     - W5 late
+     - a late read and no stream FIFO holds ``fifo_depth`` - 8 records or
+       more. While an update is prepared it is the update's read phase, and
+       it is not taken after that phase. Forms the batch, and R3 is not
+       taken until that batch is done.
 
 Every transition except P1 and P3 needs ``switch_ok``. While the urgent
 owner belongs to the current mode and is a ready hit, only U can fire. When

@@ -34,22 +34,7 @@ Failing tests and missed targets
        the two proofs of row 71, each over the batch unit's 1,958
        partitions.
    * - ECC review tests
-     - ecc_scrub_host_bank runs the zero-loss load with the scrub at its
-       reset interval and wait over 64 lines of bank index 2 in row 3000,
-       each with one correctable codeword, which no host read addresses.
-       Three reads took 1,038 to 1,052 cycles against the 1,024-cycle
-       bound. Two of them, accepted at cycles 31,096 and 31,112, had Read
-       terms of 663 and 690 cycles, 633 of them with the mode in Write
-       (batch bits through write phases, below), and the third waited 805
-       cycles on return order behind them. This has not been analysed, and
-       the design review's budget of 956 cycles for that case (E3) does not
-       hold. ecc_zero_loss, the target's test, is within the bound on seeds
-       1 to 10. The assertion ``eph_sched_one_writeback`` also failed in
-       that test and in ecc_scrub_host_bank_dense, because it counted the
-       write-back mark of freed write queue entries, which keep it until
-       the entry is taken again. Every reader of the mark masks it with the
-       entry's pending or occupied bit, so the assertion now counts pending
-       entries only, and ecc_scrub_host_bank_dense passes. ecc_log_order fails on
+     - ecc_log_order fails on
        its register reads, not on the log. Its ECC_UE_INFO sweep expects a
        read to return the log from before the access edge, and so places
        the take 4 cycles after the first read data, where the log takes
@@ -61,8 +46,8 @@ Failing tests and missed targets
        interface requires. ``tb_eph_ecc_regs`` checks a codeword found in
        the cycle of its clear at the unit's ports. The test can pass only
        when the read timing matches the interface and IRQ_STATUS is set in
-       the take cycle, or when the test allows for both. ecc_scrub_host_bank
-       and ecc_log_order are in ``dv/tests/known_failing.txt``.
+       the take cycle, or when the test allows for both. ecc_log_order is
+       in ``dv/tests/known_failing.txt``.
 
 Weaknesses found
 ----------------
@@ -93,28 +78,27 @@ Weaknesses found
        budget for one). The second was requested before the read was due
        and before it was in a batch, which the refresh rules allow.
    * - cases outside the host read bound
-     - The latency budget of the architecture document is built on the
-       slowest measured drain (0.144 burst a cycle) and covers its listed
-       cases up to 1,021 cycles. Three cases are outside it. A read cut by
-       FIFO pressure as the third read of a chain in a bank that capture
-       holds open reaches about 1,038 cycles; it needs FIFO pressure in an
-       admitted phase, which the zero-loss load does not give. A read left
-       out of a batch by the chain limit just after an update waits a further
-       phase and its drain. The budget assumes no urgent refresh of the
-       read's own index, yet ``REF_MAX_POSTPONE`` reaches the
-       ``refresh_limit`` of 4 on every zero_loss seed, because REFsb below
-       the limit is kept off due and batch reads and off read phases.
-       No test makes the first two cases.
-   * - batch bits through write phases
-     - R2 and R3 return to Write without dropping the batch, so a read that
-       R3 leaves behind keeps its batch bit, owning nothing while the mode is
-       Write, until the next batch forms. The Read term of zero_loss counts
-       those cycles: the slowest read of seed 1 (860 cycles) spent 598 of its
-       635 Read cycles with the mode in Write, and one of seed 2 spent 440.
-       Every read stayed within the limit, but for such a read the budget's
-       wait and Read rows cannot be compared with the measured terms one by
-       one. Prep also measured 65 cycles against its budget row of 64, which
-       was not analysed.
+     - A read that is eligible when it has waited ``LateAge`` (866) cycles
+       is served by W5 within 1,024 cycles. Outside that bound are a read
+       left out of every batch by the chain limit (three older reads to
+       other rows of its bank), an update or an urgent owner of the current
+       mode that holds the mode machine in a read's last 158 cycles, FIFO
+       pressure then, and an urgent refresh of the read's index inside its
+       W5 phase. ``REF_MAX_POSTPONE`` reaches the ``refresh_limit`` of 4 on
+       every zero_loss seed, because REFsb below the limit is kept off due
+       and batch reads and off read phases, so urgent refreshes are common.
+       No test makes the chain-limit case after an update.
+   * - W5 after stacked stalls
+     - A W5 phase stops capture for up to 106 cycles and is held against R3.
+       Starting with a backlog above 80 bursts it would stall the merger for
+       more than the 156 cycles of margin. The loss budget covers it just
+       after an R3 cut (108 bursts, 132 cycles), but not after an update's
+       stop followed by an urgent REFsb of capture's index, the sequence of
+       ecc_scrub_host_bank. There W5 came at cycle 31,966 with 59 writes
+       queued and no record was lost, which one run does not prove.
+   * - Prep over its row
+     - zero_loss measured a Prep term of 65 cycles against its budget row
+       of 64, which was not analysed.
    * - capture's own REFsb taken early
      - The REFsb of capture's index is taken before the limit only in a
        phase whose room covers its 46 bursts, or while no read waits with
@@ -246,9 +230,10 @@ Weaknesses found
        That test runs no capture, so it does not show whether capture
        writes keep their inserts during such a hold.
    * - ECC zero-loss margin and upsets
-     - ecc_zero_loss keeps every read within 1,024 cycles on seeds 1 to 10,
-       with a maximum of 982 on seed 1 and 924 on seed 10, against 860 on
-       the 32-bit build. Its upsets are transient inversions on the way out
+     - ecc_zero_loss keeps every read within 1,024 cycles on seeds 1 to 10.
+       With W5 the maxima were 905, 798, 862, 864, 811, 906, 734, 696, 768
+       and 924 cycles, against 982 on seed 1 before it and 860 on the
+       32-bit build. Its upsets are transient inversions on the way out
        of the device, so the scrub finds none of them in DRAM.
        ecc_zero_loss_stored stores single-bit flips in buffer lines ahead
        of the scrub under the same load, and the scrub corrected and wrote
@@ -256,8 +241,9 @@ Weaknesses found
    * - ECC cases without a test
      - The review cases E3, E4, E10, E12 and E14 have tests
        (``dv/tests/ecc/review_cases.svh``). ecc_scrub_capture_index (E4),
-       ecc_power_bounds (E14) and ecc_rmw_capture_scrub (E12) passed. The
-       tests of E3 and E10 fail (Failing tests above).
+       ecc_power_bounds (E14), ecc_rmw_capture_scrub (E12) and, since W5,
+       ecc_scrub_host_bank (E3) passed. The test of E10 fails (Failing
+       tests above).
        scrub_drop_capture makes its case only when a record becomes a
        capture write within about 12 cycles of the scrub read, and counts
        the rounds in which it did. The drop tests start the competing write

@@ -690,19 +690,20 @@ The review tests ran on a build of the worktree with the results below.
        the log empty. The two-line reads (3 with both lines in one decode
        cycle) and the counter case passed.
    * - ecc_scrub_host_bank
-     - failed. Three reads took 1,052, 1,042 and 1,038 cycles, none in the
-       scrub's bank index (870 at most there). The block's assertion
-       ``eph_sched_one_writeback`` also failed, in 4,588 cycles between
-       cycles 8,285 and 62,920, on write-back marks of freed write queue
-       entries, and now counts pending entries only. 194 scrub RDs, 270 batches with a host read in the
-       bank of the next scrub line, and no scrub RD beside a host batch
-       read on another row of its bank. No loss, and every read's data and
-       scrubbed line correct.
+     - passed with W5. The latency maximum was 949 cycles (805 in the
+       scrub's bank index), 190 scrub RDs, 262 batches with a host read in
+       the bank of the next scrub line, no scrub RD beside a host batch read
+       on another row of its bank, no loss, and every read's data and
+       scrubbed line correct. Before W5 three reads took 1,052, 1,042 and
+       1,038 cycles. The two slowest, accepted at cycles 31,096 and 31,112
+       during a PHY update, were in capture's bank index 3. An urgent REFsb
+       of that index followed the update, W4 took them into a batch with
+       64 writes queued, and R3 cut them at 31,470. The write queue then
+       stayed at 59 to 60 entries for 400 cycles while the merger caught
+       up, so no phase was admitted until U at 32,103. W5 now takes them at
+       31,966 and their RDs issue by 32,015.
    * - ecc_scrub_host_bank_dense
-     - failed on the same assertion, in 6,273 cycles between cycles 14,225
-       and 72,210, and passes with the assertion counting pending entries.
-       Every check of the test passed, with a latency maximum of 1,024
-       cycles.
+     - passed, with a latency maximum of 941 cycles and 5 W5 phases.
 
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
@@ -934,7 +935,11 @@ drives 3 and 8 streams with random bounds and records and checks the output
 against a stable sort. The scheduler's drives the queue and refresh
 interfaces from a small queue model and checks every command against the
 device model's timing rules, the worked example, and that every request is
-served within the age cap plus the longest conflict and refresh. When an
+served within the age cap plus the longest conflict and refresh. A read
+that R3 cuts while the headroom check keeps admission closed must leave no
+batch bit in Write and issue within ``LateAge`` + 126 cycles by W5. Before
+W5 it waited 1,081 cycles for U. A read held by a row-hit flood above the
+admission level is served by W5 in the same time. When an
 urgent read and a REFsb of another index wait for the same REFab's tRFC, an
 urgent REFsb must go before the read's ACT and one that is not urgent after
 it.
@@ -1412,7 +1417,7 @@ both places. The instances of one bound module count together.
        a phase, urgent read and write on one bank
      - every switch of the column mode, by the exit taken (bound into
        ``eph_sched_mode``). To Read: ``urgent_read`` is U, ``due_read`` P2,
-       ``write_gap`` W4 and ``other`` W3. To Write: ``reads_drained`` is R2 or
+       ``write_gap`` W4 and ``other`` W3 or W5. To Write: ``reads_drained`` is R2 or
        R4 with no read pending, ``read_gap`` R2 with reads still pending
        outside the batch, and ``other`` R3 or U. The reads of a phase are the
        RDs issued between two WRs, and a PHY update is counted in the mode
