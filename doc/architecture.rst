@@ -337,7 +337,7 @@ because the tag window, rather than the queue, holds the trace buffer back.
      - P2 open
      - every bank the batch owns is open on the row of one of its batch
        reads, or Prep has lasted ``PrepLimit`` (64) cycles without ``hold``,
-       or no write is pending
+       or no write is pending, or ``read_late``
    * - Prep
      - Write
      - P3 abort
@@ -406,7 +406,8 @@ and without any assumption on when the rest of the scheduler issues:
   first in the new mode, because it owns its bank and is a ready hit.
 * Late read: with ``read_late`` in Write, no FIFO pressure and the update
   state not Done, the machine leaves Write within ``ModeIdleCycles`` + 1
-  cycles.
+  cycles. With ``read_late`` in Prep it goes to Read by P2 within the same
+  time.
 
 Prep keeps issuing writes to every bank that the batch does not own, so the
 time spent opening the batch's rows costs the bus little. ``PrepLimit``
@@ -1204,7 +1205,12 @@ reaches ``LateAge`` has its first beat within 1,024 cycles whatever the
 drain rate and whatever held admission before, unless the machine is held
 (``hold`` or an urgent owner of the current mode), a stream FIFO reports
 pressure or its index is refreshed at ``refresh_limit`` in its last 158
-cycles.
+cycles. A read that turns late in Prep ends Prep by P2, because a full
+Prep after a P1 just before ``LateAge`` would add up to 47 cycles. A read
+that turns late in Read is already in the batch when it was eligible at
+the phase's formation, since the batch takes the oldest eligible reads, so
+only a read that was not eligible then waits for the phase's end and W5,
+and it is outside the bound.
 
 .. list-table:: Read latency terms, cycles
    :header-rows: 1
