@@ -139,7 +139,7 @@ module eph_sched_mode
           // The rows of batch reads in capture's own banks open only in Read, so the switch
           // does not wait for a batch read to be a ready hit.
           if (switch_ok && batch_any &&
-              (batch_all_hit || prep_cycles >= PrepWidth'(PrepLimit) || !write_any))
+              (batch_all_hit || prep_cycles >= PrepWidth'(PrepLimit) || !write_any || read_late))
             exit_next = ExitP2;
           else if (capture_critical || (!batch_any && prep_cycles >= PrepWidth'(PrepLimit)))
             exit_next = ExitP3;
@@ -306,6 +306,11 @@ module eph_sched_mode
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mode == ModeWrite && read_late && switch_ok && !hold && !urgent_held && !capture_pressure &&
       !update_done |=> mode == ModeRead || mode == ModePrep);
+
+  eph_mode_late_prep :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      mode == ModePrep && read_late && batch_any && switch_ok && !hold && !urgent_held |=>
+      mode != ModePrep);
 
   eph_mode_late_only :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

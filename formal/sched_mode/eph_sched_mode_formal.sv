@@ -264,8 +264,8 @@ module eph_sched_mode_formal
       if (mode != ModePrep) prep_age <= '0;
       else if (!hold && prep_age != '1) prep_age <= prep_age + 1'b1;
       prep_over_prev <= mode == ModePrep && prep_age >= 7'(PrepLimit) && !held;
-      late_prev <= mode == ModeWrite && !held && read_late && switch_ok && !capture_pressure &&
-          update_step != 2'd3;
+      late_prev <= (mode == ModeWrite && !held && read_late && switch_ok && !capture_pressure &&
+          update_step != 2'd3) || (mode == ModePrep && !held && read_late && switch_ok && batch_any);
 
       if (mode_exit inside {ExitU, ExitW5} && mode == ModeRead) urgent_batch_seen <= 1'b1;
       else if (mode != ModeRead || !batch_any) urgent_batch_seen <= 1'b0;
@@ -301,7 +301,7 @@ module eph_sched_mode_formal
       // Prep bound
       if (prep_over_prev) assert (mode != ModePrep);
       // late-read bound
-      if (late_prev) assert (mode != ModeWrite);
+      if (late_prev) assert (mode != mode_prev);
       assert (critical_wait <= 7'(ModeIdleCycles + 1));
       assert (urgent_write_wait <= 7'(ModeIdleCycles + 1));
       assert (urgent_read_wait <= 7'(ModeIdleCycles + 1));
