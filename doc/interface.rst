@@ -1376,7 +1376,8 @@ or more.
      - Read
      - P2 open
      - every bank the batch owns is open on the row of one of its batch
-       reads, or Prep has lasted 64 cycles, or no write is pending
+       reads, or Prep has lasted 64 cycles, or no write is pending, or a
+       read is late
    * - Prep
      - Write
      - P3 abort

@@ -701,7 +701,9 @@ The review tests ran on a build of the worktree with the results below.
        64 writes queued, and R3 cut them at 31,470. The write queue then
        stayed at 59 to 60 entries for 400 cycles while the merger caught
        up, so no phase was admitted until U at 32,103. W5 now takes them at
-       31,966 and their RDs issue by 32,015.
+       31,966 and their RDs issue by 32,015. Their terms are now 616 cycles
+       of wait, 117 of refresh, 91 and 62 of Read (none in Write), 106 and
+       122 of update and 19 of RD to data.
    * - ecc_scrub_host_bank_dense
      - passed, with a latency maximum of 941 cycles and 5 W5 phases.
 
