@@ -290,7 +290,8 @@ that switch, and while the current queue has no pending request. Cycles in
 which ``hold`` is asserted are not counted. A blocked read (partial
 forwarding) counts neither as waiting nor as due.
 
-The machine uses five conditions, computed from registered summaries:
+The machine uses five conditions and one state bit, computed from
+registered summaries:
 
 * ``read_due``: an unblocked read has waited ``batch_time`` cycles, or
   ``batch_count`` unblocked reads wait, or a read cut from a batch waits,
@@ -298,12 +299,15 @@ The machine uses five conditions, computed from registered summaries:
 * ``admit``: the capture room covers a phase of at least ``batch_min``
   reads and the fullest stream FIFO has its headroom (Read phase
   admission, below).
-* ``capture_critical``: the write queue holds at least ``wm_high`` entries,
-  or the ingress reports pressure.
+* ``capture_critical``: the ingress reports pressure, or the write queue
+  holds at least ``wm_high`` entries while ``late_batch`` is clear.
 * ``urgent_other``: the urgent owner belongs to the other queue and is a
   ready hit.
 * ``read_late``: an eligible host read has waited ``LateAge`` (866)
   cycles.
+* ``late_batch``: a register, set in the cycle after a batch read has
+  waited ``LateAge`` cycles and cleared when the batch is dropped or has no
+  read left.
 
 The ingress reports pressure when any stream FIFO holds at least
 ``fifo_depth - 8`` records. Records are lost in the stream FIFOs, not in the
@@ -337,7 +341,7 @@ because the tag window, rather than the queue, holds the trace buffer back.
      - P2 open
      - every bank the batch owns is open on the row of one of its batch
        reads, or Prep has lasted ``PrepLimit`` (64) cycles without ``hold``,
-       or no write is pending
+       or no write is pending, or ``late_batch``
    * - Prep
      - Write
      - P3 abort
@@ -358,13 +362,13 @@ because the tag window, rather than the queue, holds the trace buffer back.
      - other mode
      - U urgent
      - ``urgent_other``. From Write or Prep to Read a batch is formed as at
-       P1, and R3 is not taken until that batch is done.
+       W3.
    * - Write
      - Read
      - W5 late
-     - ``read_late``, no stream FIFO reports pressure, and the update state
-       is not Done. The batch is formed as at W3, and R3 is not taken until
-       that batch is done.
+     - ``read_late``, no stream FIFO reports pressure, the update state is
+       not Done, and the last W5 phase returned to Write at least
+       ``LateGap`` (250) cycles ago. The batch is formed as at W3.
 
 Every transition out of Write, Prep or Read except P1 and P3 also needs
 ``switch_ok``. P1 and P3 do not switch the column mode. The machine is held
@@ -373,9 +377,11 @@ mode and is a ready hit. No transition fires while it is held. A read
 leaves the batch when its RD issues. The batch is a bit per read entry, set
 at batch formation and cleared at RD issue or when the batch is dropped.
 Every transition into Write (P3, R2, R3, R4 and U) drops the batch, so a
-batch bit is never set while the mode is Write, and a read left in the
-batch becomes a cut read. When several transitions hold, the first row of
-the table names the one taken and counted.
+batch bit is never set while the mode is Write. A host read left in the
+batch becomes a cut read. The scrub read's bit is cleared without making
+it a cut read, so it waits under its own rules (Scrubbing). When several
+transitions hold, the first row of the table names the one taken and
+counted.
 
 The idle limit in ``switch_ok`` is needed because a phase may be unable to
 issue at all. In Prep the batch can own the banks of every pending write,
@@ -397,16 +403,20 @@ and without any assumption on when the rest of the scheduler issues:
   not held after ``PrepLimit`` cycles in Prep without ``hold``.
 * Capture: Read with ``capture_critical`` and a write ready hit returns to
   Write in the first cycle in which the machine is not held and
-  ``switch_ok`` is true, so within ``ModeIdleCycles`` + 1 cycles, unless a
-  batch formed by U holds R3 off.
+  ``switch_ok`` is true, so within ``ModeIdleCycles`` + 1 cycles. While
+  ``late_batch`` is set, only pressure counts as ``capture_critical``.
 * Urgent: an urgent write that is a ready hit in Read takes the machine to
   Write within ``ModeIdleCycles`` + 1 cycles. An urgent read that is a
   ready hit in Write or Prep takes it to Read within ``ModeIdleCycles`` + 1
   cycles unless P1 or P3 fires in that time. The urgent owner then issues
   first in the new mode, because it owns its bank and is a ready hit.
-* Late read: with ``read_late`` in Write, no FIFO pressure and the update
-  state not Done, the machine leaves Write within ``ModeIdleCycles`` + 1
-  cycles.
+* Late read: with ``read_late`` in Write, no FIFO pressure, the update
+  state not Done and ``LateGap`` passed since the last W5 phase, or with
+  ``late_batch`` in Prep, the machine reaches Read within
+  ``ModeIdleCycles`` + 1 cycles.
+* Late batch: while ``late_batch`` is set in Prep or Read, the machine
+  returns to Write only by P3 or R3 on FIFO pressure, by U, or by R2 or R4
+  once the batch has no read left.
 
 Prep keeps issuing writes to every bank that the batch does not own, so the
 time spent opening the batch's rows costs the bus little. ``PrepLimit``
@@ -428,8 +438,9 @@ claimed then.
 
 The urgent owner is a starvation guard. ``age_cap`` is above the read
 latency bound under the zero-loss load, so U does not fire there. Outside
-that load a read at ``age_cap`` is served with a whole batch, and R3 is held
-off for that batch so that one read a phase cannot become the steady state.
+that load a read at ``age_cap`` is served with a whole batch. That read is
+late, so ``late_batch`` keeps the write queue level from cutting the
+batch, and one read a phase cannot become the steady state.
 
 W5 is the host read bound's own guard. Admission waits for capture room,
 and after stalls that follow each other (an update, then an urgent REFsb
@@ -437,20 +448,44 @@ of capture's index, then a phase cut by R3) the room can stay closed for
 more than 600 cycles while the merger refills the write queue as fast as
 it drains. A read that has waited ``LateAge`` cycles is therefore served
 by a phase that does not wait for room. W5 takes every eligible read, so
-the late read is among the oldest of its batch, and R3 is held off so that
-the batch is not cut again. ``read_late`` is registered from a compare of
-each host entry's age with ``LateAge``, and the scrub read never sets it.
-``LateAge`` is derived under Host read latency (Budgets), and its cost to
-capture is a row of the loss budget.
+the late read is among the oldest of its batch. ``read_late`` is
+registered from a compare of each host entry's age with ``LateAge``, and
+the scrub read never sets it. The same per-entry late bit, ANDed with the
+batch bit, sets ``late_batch``.
+
+A read can also turn late inside an ordinary batch, either in Prep after a
+P1 taken a cycle before ``read_late`` was registered, or in Read. P2 then
+ends Prep at once, and ``late_batch`` takes the write queue level out of
+``capture_critical`` until the batch is done, so neither P3 nor R3 cuts the
+batch at ``wm_high``. FIFO pressure still ends every phase, late or not,
+because it is the last guard against record loss. A late read cut by
+pressure is outside the host read bound. ``late_batch`` stays set for the
+whole batch and not only until the late reads issue, so that no read
+eligible at the batch's formation is cut at ``wm_high`` and turns late
+just after the phase.
+
+``LateGap`` keeps W5 phases apart. A read kept out of a W5 batch by the
+chain limit becomes eligible, and already late, as soon as W5 has served
+the older reads of its bank. Without the gap a second W5 would follow about
+5 cycles later and stop capture again from a backlog of 108 bursts. The
+gap is the W5 phase's cost (36 bursts) drained at 0.144 burst a cycle, 250
+cycles, and it is counted from the return to Write that ends a phase formed
+by W5. Only reads outside the bound (chain-limited, blocked or cut by
+pressure) can be late in that time, because every other read that was
+eligible at the W5 formation was in its batch.
+
+``LateAge`` is derived under Host read latency (Budgets), and the cost of
+W5 to capture is a row of the loss budget.
 
 The proof in ``formal/sched_mode`` covers the mode machine alone at 4 reads
-and 4 writes, unbounded, with the ready-stage summaries, ``read_late`` and
-column commands as free inputs, kept consistent with each other. It proves
-the bounds above, that a read phase starts only when it is admitted, that
-no phase is admitted for fewer than ``batch_min`` reads of room, that a cut read
-makes the next phase due, that an update's phase is admitted only against
-the update's room, and that an update's drain is never reported in Prep or
-while a read phase has reads left.
+and 4 writes, unbounded, with the ready-stage summaries, the per-entry late
+bits and column commands as free inputs, kept consistent with each other.
+It proves the bounds above, that a read phase starts only when it is
+admitted or a read is late, that no phase is admitted for fewer than
+``batch_min`` reads of room, that a cut read makes the next phase due, that
+two W5 phases are at least ``LateGap`` cycles apart, that an update's phase
+is admitted only against the update's room, and that an update's drain is
+never reported in Prep or while a read phase has reads left.
 
 Read phase admission
 ~~~~~~~~~~~~~~~~~~~~
@@ -533,8 +568,8 @@ The formula above with the floor at 78 is the common case of one link in a
 capture bank.
 
 ``batch_min`` is the smallest phase that pays for its own stop at the
-slowest measured drain (Budgets). A read that was in a batch when R3, P3
-or U ended it, or that left the batch by the REFsb rule below, is a cut
+slowest measured drain (Budgets). A host read that was in a batch when R3,
+P3 or U ended it, or that left the batch by the REFsb rule below, is a cut
 read. While a cut read waits, ``read_due`` holds, and the cut read heads the
 next batch. That phase still needs ``admit``, so it comes once the room
 covers ``batch_min`` reads, not at once, which is what keeps one- and
@@ -582,6 +617,15 @@ limit overrides the rules below.
   requested, except capture's own just after P1 (below). A REFsb's PREs take
   the row command slot ahead of the batch's, and its ACT hold delays every
   ACT by up to 25 cycles (Refresh), which a phase's cost does not carry.
+* No REFsb below the limit is requested, capture's own included, while an
+  eligible host read has waited ``LateAge`` - ``LateLead`` (802) cycles
+  (``read_near_late``). A REFsb's ACT hold ends at most 64 cycles
+  (``LateLead``) after its request: the last WR to the index reaches the
+  DFI within 3 cycles of the request, the last PRE follows it by at most
+  135 clocks (34 cycles), and the hold ends at most 25 cycles after that
+  PRE. A phase entered by W5, or by P2 on ``late_batch``, has no Prep to
+  hide the hold in, and the hold would otherwise lengthen both the late
+  read's wait and the W5 phase's stop by 25 cycles.
 * The REFsb of capture's own index, taken when the round waits only for it,
   stops every capture write for 138 cycles. It is requested two cycles
   after a P1 whose room is at least 56 bursts (``own_room``) if the new
@@ -867,7 +911,9 @@ The REFsb is legal tRP after its last PRE or tREFSBRD (72) after the
 previous REFsb, whichever is later, so the hold lasts at most
 (72 + 17) / 4 + 2 = 25 cycles. A read of another index can lose that much
 to a REFsb, and with Prep's 64 cycles it stays below the term of a read that
-meets the REFsb of its own index.
+meets the REFsb of its own index. A late read's phase skips Prep, so no
+REFsb below the limit is requested in the 64 cycles before a read turns
+late (Refresh and update coordination).
 
 A REFsb that is not urgent does not hold the ACT of the urgent owner, because
 the urgent owner goes ahead of such a refresh among row commands. The owner
@@ -1145,13 +1191,39 @@ term and does not stop capture.
        stop
      - 40 + 58 = 98
      - 102 cycles
-   * - W5 phase just after a phase cut by R3: the first WR is 5 cycles
-       after R3, and W5 stops capture for at most 101 + 5 cycles, 36 bursts
+   * - admitted phase whose batch turns late: the write queue level no
+       longer ends it, and it runs to its end, which its cost covers
+     - 59
+     - none
+   * - W5 phase just after a phase cut by R3, or ``LateGap`` after the
+       previous W5 phase: the first WR is 5 cycles after R3, and W5 stops
+       capture for at most 101 + 5 cycles, 36 bursts
      - 72 + 36 = 108
      - 132 cycles
+   * - W5 phase that meets an urgent REFsb of capture's index at
+       ``refresh_limit``, requested k cycles after the switch: capture
+       stops until the refresh ends (138 cycles after the request), and R3
+       on FIFO pressure returns to Write at most 22 cycles later
+     - 72 + 54 = 126 at k = 0
+     - 186 cycles at k = 0 and one more for each cycle of k, not covered
 
-Every case stays inside the 156 cycles. Four cases are not covered. The
-update's phase taken at ``UpdateForce`` with the write queue above 20
+Every case but the last stays inside the 156 cycles. A W5 phase after
+``LateGap`` starts from at most 72 bursts, because the gap drains the 36
+bursts of the previous one at 0.144 burst a cycle.
+
+The last row is not covered. A late batch never holds R3 off against FIFO
+pressure, so the phase returns to Write as soon as capture's index is
+refreshed, rather than after the late read's chain in that index (about 25
+cycles later). The refresh alone still stops capture for 46 bursts, so an
+urgent REFsb of capture's index fits the margin only from a backlog of at
+most 70 bursts. That holds after an admitted phase (59), but not after a W5
+phase or after a phase cut by R3 (72 + 46 = 118 bursts, a 162-cycle stall),
+which was already so before W5. The zero-loss run reaches
+``refresh_limit``, so this case is possible under the zero-loss load
+whenever a W5 phase runs.
+
+Four further cases are not covered. The update's phase taken at
+``UpdateForce`` with the write queue above 20
 (possible only with a drain slower than 0.144 burst a cycle) ends above
 ``wm_low``, and each burst over 20 costs 3 cycles of the margin. An urgent
 refresh of capture's index during an update's drain delays the drain by 46
@@ -1161,9 +1233,9 @@ at ``refresh_limit`` (four rounds), which the zero-loss run reports as
 above ``wm_low``. A W5 phase that starts with a backlog above 80 bursts
 stalls the merger for more than 156 cycles. Within the covered cases the
 backlog is that high only just after an update's stop or an urgent REFsb
-of capture's index, and W5 then needs a read that arrived about 870
-cycles earlier and was not served since, which takes two such stalls in
-that time.
+of capture's index, since ``LateGap`` keeps a W5 phase from following
+another. W5 then needs a read that arrived about 870 cycles earlier and was
+not served since, which takes two such stalls in that time.
 
 Between stalls the spare bus drains the backlog at 0.144 burst a cycle.
 The 62 bursts an update leaves are gone within about 540 cycles, and the
@@ -1189,22 +1261,36 @@ durations used are these.
   cycles at 0.144.
 * RD to first R beat: tCL + 8 clocks, the pipeline and the return path, 25
   cycles.
-* W5: a read still waiting at ``LateAge`` (866) reaches Read within
-  ``ModeIdleCycles`` + 1 cycles, at a latency of at most 891 cycles (the
-  age counts from the read queue insert, and the AR handshake, the insert
-  stage and the registered ``read_late`` add 8 cycles).
+* Late read: a read still waiting in Write or Prep at ``LateAge`` (866)
+  reaches Read within ``ModeIdleCycles`` + 1 cycles, by W5 or by P2 on
+  ``late_batch``, at a latency of at most 891 cycles (the age counts from
+  the read queue insert, and the AR handshake, the insert stage and the
+  registered late bit add 8 cycles). A read already in Read when it turns
+  late keeps its phase, because ``late_batch`` takes the write queue level
+  out of R3.
 
 ``LateAge`` is the limit less every term that can follow it: RD to data
 (26 cycles on the ECC build), the scrub RD and ACT that may go ahead of a
 host command in the phase (6), Read (101, because the late read is among
 the oldest of its batch and older reads of its bank add at most two chain
 links), the switch (17) and the 8 cycles above, so ``LateAge`` is
-1,024 - 26 - 6 - 101 - 17 - 8 = 866. Every read that is eligible when it
-reaches ``LateAge`` has its first beat within 1,024 cycles whatever the
-drain rate and whatever held admission before, unless the machine is held
-(``hold`` or an urgent owner of the current mode), a stream FIFO reports
-pressure or its index is refreshed at ``refresh_limit`` in its last 158
-cycles.
+1,024 - 26 - 6 - 101 - 17 - 8 = 866. No REFsb ACT hold is in it, because
+no REFsb below the limit is requested within ``LateLead`` (64) cycles of a
+read turning late. Every read that is eligible when it reaches ``LateAge``
+has its first beat within 1,024 cycles whatever the drain rate and
+whatever held admission before, unless one of the following happens after
+it has waited ``LateAge`` - ``LateLead`` cycles:
+
+* the machine is held (``hold``, or an urgent owner of the current mode),
+  or an urgent write takes it to Write,
+* a stream FIFO reports pressure, which can cut the read's batch and holds
+  W5 off,
+* a REFsb at ``refresh_limit`` is requested, for any index (its PREs and
+  ACT hold fall in the phase, and a refresh of the read's own index holds
+  its row for up to 138 cycles).
+
+The loss budget takes precedence in the second case, because FIFO pressure
+is the last guard against record loss.
 
 .. list-table:: Read latency terms, cycles
    :header-rows: 1
@@ -1219,7 +1305,7 @@ cycles.
      - D
    * - wait to admission
      - 320
-     - 697
+     - 717
      - 632
      - 573
      - 726
@@ -1261,7 +1347,7 @@ cycles.
      - 25
    * - total
      - 425
-     - 949
+     - 969
      - 948
      - 715
      - 969
@@ -1274,8 +1360,9 @@ The cases are the following.
   Both the update's batch and the next one hold a chain of three reads in a
   capture bank. The read waits for the update's phase (170), the stop (174,
   the update term) and the recovery toward 25, which would admit the next
-  phase after 535 cycles. W5 takes the read first, at a latency of 871, and
-  it is the oldest read of that phase. Without W5 it would reach 1,021.
+  phase after 535 cycles. W5 takes the read first, at a latency of 891 at
+  the latest (its late bit is registered at 874), and it is the oldest read
+  of that phase. Without W5 it would reach 1,021.
 * A1: the same with one link in a capture bank, the common case.
 * B: a read accepted as an ordinary phase forms without it, with an update
   requested then. The phase under way runs (170), the drain brings the queue
@@ -1297,8 +1384,9 @@ W5 covers a slower drain and stalls that follow each other, such as an
 urgent REFsb of capture's index just after an update, which left two reads
 of the ECC scrub test 633 cycles in Write after R3 cut them. A read behind
 three older reads to other rows of its bank is not eligible, so it is left
-out of a batch, W5 included, and heads the next one. It is not covered
-after an update. With reads spread over 32 banks, four of the first dozen
+out of a batch, W5 included, and heads the next one, which is a W5 phase
+only once ``LateGap`` has passed. It is not covered after an update or a W5
+phase. With reads spread over 32 banks, four of the first dozen
 reads after an update share a bank in about one update in a hundred.
 
 R data returns in AR order, so a read's first beat also waits for the data
@@ -1323,7 +1411,7 @@ add up.
      - Measured
      - Seeds
    * - wait to admission
-     - 705
+     - 726
      - 758
      - 1 to 10
    * - refresh
@@ -1335,7 +1423,7 @@ add up.
      - 65
      - 1 to 10
    * - Read
-     - 101
+     - 154
      - 660
      - 1 to 10
    * - update
@@ -1351,12 +1439,13 @@ add up.
      - 796
      - 1 to 10
    * - total
-     - 1,021
+     - 969
      - 860
      - 1 to 10
 
+The budget column is the largest value of each term over the cases above.
 The table was measured before returns to Write dropped the batch. The
-measured wait exceeds its row by 53 cycles and Read by 559, because the
+measured wait exceeds its row by 32 cycles and Read by 506, because the
 slowest read of seed 1 spent 598 of its 635 Read cycles with the mode in
 Write, which that accounting counted as Read. Prep measured one cycle over
 its row, which was not analysed.
@@ -1713,7 +1802,10 @@ reads it comes last: its RD is taken only when no host batch read is a ready
 hit, and its PRE and ACT only in a cycle without a ready host batch row
 command. R2 counts a batch with host reads done when no host batch read is
 left, so such a phase never waits for the scrub read, which then waits for
-a later one.
+a later one. R2 drops the batch, and this clears the scrub read's bit
+without making it a cut read, so it neither makes the next phase due nor
+heads its batch, and ``scrub_wait`` and the bank and index rules above
+still decide when it is served.
 
 A scrub read that has waited ``scrub_wait`` cycles makes a read phase due
 on its own, through P1 as usual, which needs capture to be safe, only while
@@ -1988,18 +2080,21 @@ the ECC build changes them by the amounts below.
   phase is taken only when no host batch read is a ready hit, so it can
   delay the next host RD by at most one column spacing, 3 cycles with
   tCCD_L, and its ACT can delay a host ACT by at most tRRD_L, 3 cycles. It
-  never shares a bank with a host batch read, so it adds no chain link. In
-  the worst case's first term, a scrub RD in the full read queue's phase
-  adds 2/3 burst of backlog and a queued scrub write-back one burst, so
-  6 x (backlog - ``wm_read``) grows by 4 and 6 cycles. The worst case of the
-  latency budget grows from 939 to 956 cycles, 68 under the limit, and its
-  RD issues by cycle 930, before ``age_cap``. A phase made due by the scrub
-  alone forms only while no host read waits, so it is not inside this case.
-  ``LateAge`` already counts the decode cycle and the scrub's RD and ACT,
-  so the W5 bound of 1,024 cycles holds on the ECC build as stated.
+  never shares a bank with a host batch read, so it adds no chain link. A
+  scrub RD in the phase before the read adds 2/3 burst of backlog and a
+  queued scrub write-back one burst, which lengthen a recovery at 0.144
+  burst a cycle by about 12 cycles. ``LateAge`` already counts the decode
+  cycle and the scrub's RD and ACT, so the late read bound of 1,024 cycles
+  holds on the ECC build as stated. Cases A and C, which W5 serves, reach
+  at most 891 + 53 + 6 + 26 = 976 cycles with the RD by cycle 950, and A1
+  reaches 948 + 12 + 6 + 1 = 967. The worst covered case therefore grows
+  from 969 to 976 cycles, 48 under the limit. A phase made due by the scrub
+  alone forms only while no host read waits, so it is not inside these
+  cases.
 * Loss: a scrub RD adds 2 cycles to a read phase and a queued write-back
-  one burst, 5 cycles of merger margin in all, so the worst merger stall
-  grows from 108 to 113 of 156 cycles. A phase made due by the scrub alone
+  one burst, 5 cycles of merger margin in all. The worst covered merger
+  stall grows from 132 to 137 of 156 cycles (the W5 row), and the urgent
+  REFsb row from 123 to 128. A phase made due by the scrub alone
   forms only with capture safe (backlog at most ``wm_read``) and lasts
   about 20 cycles without writes, far less than the full read queue's
   phase of the loss budget.

@@ -692,6 +692,98 @@ through it, which gave V1 to V10.
        within the limit, but no test makes this case.
      - ``make model`` with the model's reading; no directed test yet
 
+Review of the late read
+-----------------------
+
+The late read phase (W5), with the batch dropped on every return to Write,
+was reviewed on paper before its RTL, from the architecture and interface
+documents only. The findings below were fixed in the architecture. The
+tests that they name do not exist yet and are to be written with the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A read already in a batch when it turns late is not served in time.
+       P1 wins over W5 and the read waits out Prep (first beat at 1,063),
+       or R3 cuts the ordinary batch at ``wm_high`` after ``LateAge`` and
+       W5 serves it again (1,054).
+     - high
+     - ``late_batch`` is set once a batch read is late. P2 then ends Prep
+       at once, and the write queue level leaves ``capture_critical``
+       until the batch is done, so only FIFO pressure cuts it. This also
+       replaces the R3 hold-off of U batches. The proof's late read
+       property says "reaches Read".
+     - ``test_late_in_batch`` (scheduler unit testbench),
+       ``formal/sched_mode``
+   * - L2
+     - Holding R3 off for a W5 batch removes the loss backstop. An urgent
+       REFsb of capture's index at ``refresh_limit`` in a W5 phase started
+       at 72 bursts keeps the phase open for about 190 cycles and stalls
+       the merger about 213 cycles against 156.
+     - high
+     - No batch holds R3 or P3 off against FIFO pressure, and a late read
+       cut by pressure is outside the host read bound. The case is a row of
+       the loss budget. It stays over the margin (186 cycles with the
+       REFsb requested at the switch), because the refresh alone stops
+       capture for 46 bursts, and it is listed as not covered, as is an
+       urgent REFsb just after a phase cut by R3.
+     - ``test_late_refresh_cut`` (scheduler unit testbench)
+   * - L3
+     - A read kept out of a W5 batch by the chain limit is eligible and
+       late as soon as W5 serves the older reads of its bank, so a second
+       W5 follows about 5 cycles later and the backlog reaches 128 bursts,
+       a 192-cycle merger stall.
+     - medium
+     - W5 waits ``LateGap`` (250) cycles after the previous W5 phase, the
+       time to drain its 36 bursts at 0.144 burst a cycle. Only reads
+       outside the bound can be late in that gap.
+     - ``test_late_repeat`` (scheduler unit testbench),
+       ``formal/sched_mode``
+   * - L4
+     - ``LateAge`` left out the ACT hold of a REFsb of another index (25
+       cycles), which Prep hides in ordinary phases and which W5 does not
+       have. A third link in a capture bank gets its first beat at 1,049.
+     - medium
+     - No REFsb below the limit is requested while an eligible host read
+       has waited ``LateAge`` - 64 cycles (``read_near_late``), the
+       longest time from a request to the end of its hold. ``LateAge``
+       stays 866, and the W5 phase keeps its 106-cycle stop. Lowering
+       ``LateAge`` to 841 instead would have made the W5 stop 131 cycles,
+       a 161-cycle stall on the ECC build.
+     - ``case_refsb_near_late`` (power unit testbench)
+   * - L5
+     - The interface document had no W5 and no ``LateAge`` and still said
+       that only P3 and U drop the batch, so a model written from it flags
+       every W5 phase.
+     - medium
+     - The interface text is revised with the RTL. It gives the W5 row,
+       ``LateAge``, ``LateGap`` and ``LateLead`` as fixed values, the late
+       batch rule, the REFsb rule, and that every return to Write drops
+       the batch.
+     - top-level tests through the reference model
+   * - L6
+     - R2 drops a batch that still holds the scrub read, which by the
+       literal rule becomes a cut read and heads the next batch, around
+       ``scrub_wait`` and the scrub's bank and index rules.
+     - low
+     - Dropping the batch clears the scrub read's bit without making it a
+       cut read.
+     - ``test_scrub_drop`` (scheduler unit testbench)
+   * - L7
+     - Case A used W5 at 871, not 891. The ECC loss and latency text kept
+       figures from before W5.
+     - low
+     - Case A is 969 cycles (wait 717). On the ECC build the worst covered
+       case is 976 cycles, and the worst covered merger stall 137.
+     - \-
+
 Review of sideband ECC
 ----------------------
 
