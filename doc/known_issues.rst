@@ -33,21 +33,39 @@ Failing tests and missed targets
        mutant run ended last, after 24.3 minutes, and its longest task was
        the two proofs of row 71, each over the batch unit's 1,958
        partitions.
-   * - ECC review tests
-     - ecc_log_order fails on
-       its register reads, not on the log. Its ECC_UE_INFO sweep expects a
-       read to return the log from before the access edge, and so places
-       the take 4 cycles after the first read data, where the log takes
-       the codeword at 3 (register read timing, below). IRQ_STATUS is set
-       one cycle after the take, at 4, so the sweep's interrupt check
-       agrees with the late figure. On seed 1 the clears up to 3, cycle 3
-       included, left the new codeword in the log with the interrupt, and
-       the clear at 4 came after the take and left the log empty, as the
-       interface requires. ``tb_eph_ecc_regs`` checks a codeword found in
-       the cycle of its clear at the unit's ports. The test can pass only
-       when the read timing matches the interface and IRQ_STATUS is set in
-       the take cycle, or when the test allows for both. ecc_log_order is
-       in ``dv/tests/known_failing.txt``.
+   * - update_on_capture_refresh
+     - The test needs at least two PHY updates requested while a REFsb of
+       capture's bank index runs, one every 5,000 cycles at most. On seed 1
+       only one update met such a REFsb (cycle 19,672), where the same
+       testbench on the RTL before the register read change had two (cycles
+       4,323 and 19,671). The change moves the results of the test's
+       register polls by a cycle, which shifts the run. Seeds 2 to 4 gave
+       exactly two each, so the case is marginal at this length. The test
+       is listed in ``dv/tests/known_failing.txt``.
+   * - register and interrupt timing
+     - apb_read_timing, irq_set_timing and ecc_irq_timing fail on both
+       builds. They were measured before the register read path change. They compare
+       every read with the port events of the cycles before its access
+       phase, and every interrupt bit with a clearing write swept over its
+       event cycle (verification plan, register access timing). On seed 1
+       a read in cycle ``A`` shows the events of cycles up to ``A - 3`` for
+       ROW_HITS, ``A - 4`` or earlier for HOST_READS and LAT_SUM, ``A - 5``
+       for ORDER_ERRORS, STATE.LOSS and Done, and ``A - 6`` for LOSS_TOTAL
+       and LOSS_STREAM, where ``A - 1`` is required. LAT_MAX is on time.
+       STATE still shows Armed two cycles after the access phase of a
+       DISARM, and WRITES_BUSY falls before the state reaches Done.
+       IRQ_STATUS is set one cycle after its event for UPDATE_TIMEOUT
+       (counted from ``r + phyupd_limit``), ECC_UNCORRECTABLE and
+       FILL_DONE, two cycles after for ORDER_ERROR, three for LOSS and
+       ECC_CORRECTED, and four for CAPTURE_DONE. A write of
+       ``ce_threshold`` down to the count raises ``irq`` three cycles after
+       its access phase instead of in the next cycle. The interface names
+       the cycle for STATE.LOSS, IRQ_LOSS, ECC_UNCORRECTABLE and the bits set
+       on leaving the DFI.
+       For the counters, ORDER_ERROR, UPDATE_TIMEOUT and ECC_CORRECTED the
+       tests take the event's own cycle, so either the design or the
+       interface text must change. INIT_DONE, the ``_LO``/``_HI`` latches
+       and the refusals pass.
 
 Weaknesses found
 ----------------
@@ -58,14 +76,32 @@ Weaknesses found
 
    * - Item
      - Reason
-   * - register read timing
-     - A register read returns the value from before the clock edge that
-       ends its setup phase, one cycle earlier than the interface's APB
-       section says. Read data is registered in the setup phase to keep the
-       table and counter multiplexers off the path from PADDR to PRDATA.
-       Either the interface text or the read path must change.
-       IRQ_STATUS.ECC_UNCORRECTABLE is set one cycle after the log takes
-       its codeword, through the register stage of ``irq_uncorrectable``.
+   * - interrupt set timing
+     - Seven IRQ_STATUS bits are set later than the edge of the event they
+       report, because their causes arrive as registered pulses from other
+       units. TRIGGER, CAPTURE_DONE, INIT_DONE and FILL_DONE are one cycle
+       late, ORDER_ERROR two cycles and LOSS three cycles after the cycle of
+       the record. UPDATE_TIMEOUT is set one cycle after the update unit
+       registers the timeout, and that unit's own cycle was not compared
+       with r + ``phyupd_limit``. STATE.TRIGGER_SEEN, STATE.LOSS,
+       STATE.ORDER_ERROR and ECC_STATUS.FILL_DONE are set with their
+       interrupt, so they are late by the same amount. The architecture's
+       register section lists each bit. This was read from the RTL and has
+       not been measured by a test. Setting them at the event's edge
+       needs the trace buffer, the ingress lanes, the init player, the
+       update unit and the fill unit to send their next-state condition
+       instead of a registered pulse.
+   * - ECC_CORRECTED step
+     - ecc_irq_timing takes the cycle in which ECC_CORRECTED counts a
+       codeword to be the cycle in which the correctable log takes it,
+       because both act on a codeword found. The counter's own step was not
+       measured, so a design that counts three cycles after the take and
+       raises the bit with the count would show the same failure.
+   * - registers whose timing is not tested
+     - RECORDS, OLDEST and TRIG_ADDR change on hand-over to the write queue,
+       which no port shows, so no test places one of their changes in a read's
+       setup or access cycle. PHY_READY, INIT_BUSY, POWER, TRIGGER_SEEN and
+       the TRIGGER interrupt are not timed either.
    * - return order in the latency budget
      - R data returns in AR order across all IDs, so every read accepted
        after a slow read waits for its data, which zero_loss prints as the

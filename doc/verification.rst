@@ -379,6 +379,42 @@ listed in the known issues.
        until an init table that starts with SRX or PDX, and a host read
        after it returns the line
      - reset in self-refresh and in power-down
+   * - apb_read_timing
+     - HOST_READS, LAT_MAX and LAT_SUM_LO with the R handshake held to the
+       setup or the access cycle of a read, ROW_HITS read back to back
+       under 24 row-hit RDs, ORDER_ERRORS under a run of order errors and
+       ORDER_STREAMS against one, STATE.LOSS, LOSS_TOTAL and LOSS_STREAM
+       through a loss episode, and STATE (Stopping to Done, WRITES_BUSY)
+       against the last data phase of the half burst written at DISARM.
+       Every read is compared with the port events of the cycles before its
+       access phase (below), and every register must have met an event in
+       the setup cycle and one in the access cycle of some read
+     - none
+   * - apb_hi_latch
+     - ``_HI`` reads of the five pairs without a ``_LO`` read return 0 after
+       reset, also once every pointer has bit 32 set, each ``_LO`` latches
+       its own ``_HI`` only, and a second reset empties the latches. Then
+       COMMIT_LO and COMMIT_HI are read in pairs for 12,000 cycles on a
+       128-burst buffer across 2^32: no pair lies outside the buffer, at
+       least two crossings fall in the setup cycle and two in the access
+       cycle of a ``_LO`` read, and a ``_HI`` read 24 cycles later returns
+       the latch after the pointer has crossed
+     - none
+   * - irq_set_timing
+     - INIT_DONE, UPDATE_TIMEOUT, ORDER_ERROR, LOSS and CAPTURE_DONE, each
+       with a clearing write swept over the event cycle (below), the bit
+       read back and ``irq`` watched in every cycle. INIT_DONE runs after a
+       reset per trial, with STATE read in the event cycle and the next
+     - clear one cycle before, in and after the event
+   * - apb_locked_writes
+     - writes to read-only registers and unaligned offsets refused with
+       CMD_ERROR unchanged, write-only registers read 0, IRQ_ENABLE bits
+       of the other build, IRQ_STATUS writes that clear no set bit, and the
+       commands and staging, INIT_LEN and INIT_TABLE writes refused while a
+       table plays and in Armed, Triggered, Stopping (held by a PHY update)
+       and Done, each refusal leaving STATE as it was, and an accepted
+       command clearing CMD_ERROR
+     - none
 
 Every read service test above (refresh_requested_read to update_in_batch)
 also runs the zero-loss streams with one stream at skew 512, and checks no
@@ -434,6 +470,56 @@ the 24-cycle idle bound, outside a PHY update and the 16 cycles after it.
 The capture backlog is the records that every stream's bound has released
 to the merger, in bursts, less the WRs issued, which the DFI trace module
 counts in every run.
+
+Register access timing
+~~~~~~~~~~~~~~~~~~~~~~
+
+A register takes a port event of cycle ``c`` on the edge that ends cycle
+``c``, so the event shows from cycle ``c + 1``. A read whose access phase is
+in cycle ``A`` must return every event of the cycles up to ``A - 1`` and none
+of cycle ``A``. A read that returns the value of its setup cycle misses an
+event of cycle ``A - 1``, and a late one shows an event of cycle ``A``. The
+interface gives no other lag for these registers. The committed pointer has
+its own lag of four cycles, which r3_window checks.
+
+.. list-table:: Events behind the registers
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Register or bit
+     - Event and its cycle
+   * - HOST_READS, LAT_MAX, LAT_SUM
+     - R handshake of a single-beat burst answered OKAY, with the latency
+       from its AR handshake
+   * - ROW_HITS
+     - RD to a row opened before the read's AR, with no other command on
+       its bank or bank index in the run
+   * - ORDER_ERRORS, ORDER_STREAMS, IRQ ORDER_ERROR
+     - the cycle the record is presented with its valid
+   * - LOSS_TOTAL, LOSS_STREAM
+     - each dropped record, in the cycle it is presented
+   * - STATE.LOSS, IRQ LOSS
+     - the first dropped record of an episode. The streams' bounds are held,
+       so every later record is dropped too and the first one follows from
+       the final LOSS_STREAM count
+   * - STATE Done and WRITES_BUSY low, IRQ CAPTURE_DONE
+     - the last write data phase of the half burst that DISARM leaves
+   * - IRQ UPDATE_TIMEOUT
+     - cycle ``r + phyupd_limit``, with the ack high in no cycle up to it
+   * - IRQ INIT_DONE
+     - taken from ``irq``, and checked not to show before the cycle that
+       holds the end of the last wait
+   * - IRQ ECC_UNCORRECTABLE, ECC_CORRECTED
+     - the cycle the log takes the codeword, found from ECC_LOG_CLEAR writes
+       alone. The count of the codeword is taken to step in that cycle
+   * - IRQ FILL_DONE
+     - the last write data phase of the fill's only WR
+
+A clearing write to IRQ_STATUS whose access phase is in cycle ``W`` leaves
+the bit set for ``W <= E``, where ``E`` is the event cycle, and clears it for
+``W > E``. ``irq`` is high from cycle ``E + 1``, and with ``W > E`` it falls in
+cycle ``W + 1``. Each sweep must place a clear one cycle before, in and one
+cycle after its event.
 
 ECC build
 ---------
@@ -650,6 +736,57 @@ then compare DRAM codeword by codeword.
        and 400 cycles into self-refresh: first R beat within 56 and 239
        cycles, one PDX or SRX each, data and counts from the model, LAT_MAX
        equal to the slowest, and the entry counters
+   * - ecc_ce_threshold_write
+     - ECC_CORRECTED in IRQ_STATUS raised by a write of ``ce_threshold``
+       down to the count, not by writes that leave the count at or above
+       the threshold, a write of 0, a write above the count or a write
+       after COUNTER_CLEAR, and raised again by counting up to it
+   * - ecc_forwarded_read
+     - with the scheduler held, a read of a line with a double, a poisoned
+       and a correctable codeword behind a queued full write: the write's
+       data with OKAY, no RD of the line, HOST_READS only, both logs empty
+       and no ECC interrupt. The stored line afterwards is the write's
+   * - fill_done_status
+     - FILL_DONE kept through a FILL refused for an empty range and through
+       COUNTER_CLEAR, with no interrupt, then cleared by the next accepted
+       FILL while fill_busy is set, and set again at its end
+   * - scrub_enable_toggle
+     - ``scrub_enable`` cleared and set again with a scrub line held by the
+       scheduler, and 0, 2, 5 and 9 cycles after a line's RD: the
+       outstanding line keeps SCRUB_POS, ends with one write-back of its
+       own, the base is the next line read and only after that write-back,
+       and every line of the range holds its data. At least two of the
+       swept restarts must find the line outstanding
+   * - scrub_init_rerun
+     - RUN_INIT issued right after a scrub line ends, with SCRUB_INTERVAL
+       100: SCRUB_POS unchanged and no scrub RD while INIT_BUSY is set, and
+       the walk goes on with the next line. Init must last over two
+       intervals for the case to count
+   * - scrub_self_refresh
+     - scrubbing on an idle block with ``idle_pd`` 0 and ``idle_sr`` 1500:
+       SRE within 1,996 cycles of the enable with lines read before it, no
+       SRX, no scrub RD and SCRUB_POS unchanged over 1,000 cycles in
+       self-refresh, the waking read within 239 cycles, lines again before
+       the next SRE, and the walk in order
+   * - scrub_capture_wrap_count
+     - scrub_capture_wrap over two passes with ECC_CORRECTED counted from
+       the device log: a scrub RD finds a planted flip when the flip came
+       before it and no WR of the line came in between. A flip within 64
+       clocks of a command to its line widens the allowed range instead.
+       Also the buffer image, no loss, every line clean and the walk order
+   * - ecc_reset_idle
+     - reset applied alone for 16 cycles to an idle block with interrupts
+       pending, both logs and the counters set, FILL_DONE and an armed
+       injection: ``irq`` low in every cycle of it, the APB read completing
+       at the second edge after the release, AR and AW accepted within two
+       cycles and answered SLVERR with zero data, and every register at its
+       reset value
+   * - ecc_irq_timing
+     - the take cycle of each log from twelve ECC_LOG_CLEAR writes, then
+       ECC_UNCORRECTABLE and ECC_CORRECTED (``ce_threshold`` 1, counter
+       cleared) with seven clearing writes swept over that cycle, a write of
+       ``ce_threshold`` down to the count raising ``irq`` in the next cycle,
+       and FILL_DONE of a one-line fill swept over its last data phase
 
 reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that
@@ -682,13 +819,12 @@ The review tests ran on a build of the worktree with the results below.
        first read-modify-write's WR in 3,097 and the fifth chunk's B in
        3,106. All five reads beside their chunks returned the old line.
    * - ecc_log_order
-     - failed. The ECC_UE_INFO reads put the take 4 cycles after the first
-       read data, and IRQ_STATUS is set at 4. The log itself takes the
-       codeword at 3, because register reads return the value from before
-       the setup edge (see known issues). The 13 clears up to 3 left the
-       new codeword in the log and raised ``irq``, and the clear at 4 left
-       the log empty. The two-line reads (3 with both lines in one decode
-       cycle) and the counter case passed.
+     - passed. The ECC_UE_INFO reads put the take 3 cycles after the first
+       read data, and IRQ_STATUS is set at 3. 13 of the 28 clears came up
+       to the take, one of them in its cycle, and left the new codeword in
+       the log with ``irq``. The later clears left the log empty. The
+       two-line reads (3 with both lines in one decode cycle) and the
+       counter case passed.
    * - ecc_scrub_host_bank
      - passed with W5. The latency maximum was 949 cycles (805 in the
        scrub's bank index), 190 scrub RDs, 262 batches with a host read in
@@ -707,17 +843,57 @@ The review tests ran on a build of the worktree with the results below.
    * - ecc_scrub_host_bank_dense
      - passed, with a latency maximum of 941 cycles and 5 W5 phases.
 
+The tests below were added after the ECC test list was compared with the
+feature's required tests. They ran in Verilator on seed 1, on a build of the
+ECC testbench from the commit that added them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Result
+   * - ecc_ce_threshold_write
+     - failed. Writing ``ce_threshold`` from 5 down to the count of 2 set
+       neither IRQ_STATUS.ECC_CORRECTED nor ``irq`` (see known issues).
+       Every other step of the test passed.
+   * - ecc_forwarded_read
+     - passed. The read was answered while the scheduler was held.
+   * - fill_done_status
+     - passed.
+   * - scrub_enable_toggle
+     - passed. The swept restarts came 1, 3, 6 and 10 cycles after the
+       line's RD, and all four found the line outstanding.
+   * - scrub_init_rerun
+     - passed. Init ran for about 900 cycles, nine scrub intervals.
+   * - scrub_self_refresh
+     - passed. SRE came 1,533 cycles after the enable, with 30 lines read
+       before it, and the waking read took 218 cycles.
+   * - scrub_capture_wrap_count
+     - passed. Of 75 flips planted, capture overwrote most before the
+       scrub reached them. Six scrub reads found one, one more read was
+       within 64 clocks of its flip, and ECC_CORRECTED read 6. Five lines
+       were passed over with a capture write waiting.
+   * - ecc_reset_idle
+     - passed.
+   * - reset_state, reset_midtraffic, reset_triggered, reset_stopping,
+       reset_done, reset_in_pd, reset_in_sr
+     - passed on the ECC build.
+
 The ECC list also runs utilization (85% on capture alone),
 hit_conflict_latency (40 and 118 clocks at the DFI), register_smoke,
-writes_busy_host, full_capture, host_upload and random_traffic unchanged. partial_write_order
+writes_busy_host, full_capture, host_upload, random_traffic, apb_read_timing,
+apb_hi_latch, irq_set_timing, apb_locked_writes and the reset
+tests reset_state, reset_midtraffic, reset_triggered, reset_stopping,
+reset_done, reset_in_pd and reset_in_sr unchanged. partial_write_order
 is left out, because it waits for the B of a second partial write to a line
 while the scheduler is held, and on the ECC build that write is held at
 insert until the first one's WR. The scrub, fill, reset and power tests of
 the ECC build are in their own files of ``dv/tests/ecc``.
 
-In ``make check`` on a clean clone of this revision every test of both
-lists passed except ecc_scrub_host_bank and ecc_log_order, the two listed as
-known failures. ecc_zero_loss had no loss and a latency maximum of 982
+In ``make check`` on a clean clone, before the tests of the last table were
+added, every test of both lists passed except ecc_scrub_host_bank and
+ecc_log_order, the two then listed as known failures. ecc_zero_loss had no loss and a latency maximum of 982
 cycles, utilization and ecc_utilization measured 100.0%, and coverage was
 counted over the 76 and 55 passing runs. The cover points of the ECC build
 are listed under Cover points.
@@ -964,15 +1140,20 @@ no longer corrected check-bit errors fired ``eph_ecc_single_corrected``.
 The error logs of the ECC register unit have a testbench of their own
 (``make test-unit-ecc-regs``, part of ``make test-unit``). It drives
 ``eph_ecc_regs`` with decode events and ECC_LOG_CLEAR writes, and after
-every cycle reads both logs through the unit's read multiplexer, which has
-no APB read stage in front of it. Directed cases take codewords into empty
+every cycle reads both logs as APB reads do, with a setup cycle that loads
+the unit's read selects and the value taken in the following cycle. Directed cases take codewords into empty
 logs, hold them against later ones, clear one log alone, clear each log and
 both in the cycle of a new codeword (one of them poisoned), and clear a log
-in the cycle after its take. 20,000 random cycles follow, with a clear of
+in the cycle after its take. A threshold case then steps the correctable
+count and writes ``ce_threshold``, and ``irq_corrected`` must be high in
+exactly the cycles whose edge takes the count, or the threshold, from below
+to at or above it (by a step, by a lower threshold, with an upper count bit
+set), and low after a clear or with a threshold of 0. 20,000 random cycles follow, with a clear of
 each log in one cycle of six and a codeword of each kind in one cycle of
 four. A log must hold the codeword of every cycle in which its valid bit was
 low or its clear was written, and ``irq_uncorrectable`` must be high in the
-cycle after each take of the uncorrectable log and low otherwise. Seeds 1 to
+cycle of each take of the uncorrectable log, so that IRQ_STATUS is set at
+the edge that loads the log, and low otherwise. Seeds 1 to
 3 run in CI, each in under a second, and seed 1 counts 621 takes in a
 clearing cycle. Two copies with a planted fault, built by hand on seed 1,
 failed it: the uncorrectable take gated by the old valid bit alone, and the

@@ -9,6 +9,10 @@
 `include "ecc/line_cases.svh"
 `include "ecc/rmw_wait_cases.svh"
 `include "ecc/review_cases.svh"
+`include "ecc/status_cases.svh"
+`include "ecc/scrub_restart_cases.svh"
+`include "ecc/reset_alone_cases.svh"
+`include "ecc/irq_timing.svh"
 
   `EPH_TEST(ecc_registers)
   `EPH_TEST(ecc_host_corrected)
@@ -61,3 +65,12 @@
   `EPH_TEST(ecc_log_order)
   `EPH_TEST(ecc_rmw_capture_scrub)
   `EPH_TEST(ecc_power_bounds)
+  `EPH_TEST(ecc_ce_threshold_write)
+  `EPH_TEST(ecc_forwarded_read)
+  `EPH_TEST(fill_done_status)
+  `EPH_TEST(scrub_enable_toggle)
+  `EPH_TEST(scrub_init_rerun)
+  `EPH_TEST(scrub_self_refresh)
+  `EPH_TEST(scrub_capture_wrap_count)
+  `EPH_TEST(ecc_reset_idle)
+  `EPH_TEST(ecc_irq_timing)
