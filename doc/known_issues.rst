@@ -278,8 +278,7 @@ Weaknesses found
      - The review cases E3, E4, E10, E12 and E14 have tests
        (``dv/tests/ecc/review_cases.svh``). ecc_scrub_capture_index (E4),
        ecc_power_bounds (E14), ecc_rmw_capture_scrub (E12) and, since W5,
-       ecc_scrub_host_bank (E3) passed. The test of E10 fails (Failing
-       tests above).
+       ecc_scrub_host_bank (E3) and ecc_log_order (E10) passed.
        scrub_drop_capture makes its case only when a record becomes a
        capture write within about 12 cycles of the scrub read, and counts
        the rounds in which it did. The drop tests start the competing write
