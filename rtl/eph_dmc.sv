@@ -314,6 +314,7 @@ module eph_dmc
   logic read_phase_start;
   logic read_phase;
   logic read_waiting;
+  logic read_near_late;
   logic [BanksPerGroup-1:0] batch_index;
 
   eph_reset_sync u_reset_sync (
@@ -694,6 +695,7 @@ module eph_dmc
       .own_room_phase(own_room_phase),
       .own_room_idle(own_room_idle),
       .read_waiting(read_waiting),
+      .read_near_late(read_near_late),
       .scrub_due(scrub_due),
       .capture_next_index(capture_next_index),
       .capture_index_busy(capture_index_busy),
@@ -719,6 +721,7 @@ module eph_dmc
       .read_phase_start(read_phase_start),
       .read_phase(read_phase),
       .read_waiting(read_waiting),
+      .read_near_late(read_near_late),
       .batch_index(batch_index),
       .due_index(due_index),
       .read_index(read_index),

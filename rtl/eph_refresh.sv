@@ -20,6 +20,7 @@ module eph_refresh
     input logic read_phase_start,
     input logic read_phase,
     input logic read_waiting,
+    input logic read_near_late,
     input logic [BanksPerGroup-1:0] batch_index,
     input logic [BanksPerGroup-1:0] due_index,
     input logic [BanksPerGroup-1:0] read_index,
@@ -250,13 +251,14 @@ module eph_refresh
 
   // Before self-refresh only owed rounds and the open round are paid, with no pull-in. A read
   // phase gets no REFsb below the limit but capture's own beside it, because a REFsb's PREs and
-  // its ACT hold would delay the batch's row commands.
+  // its ACT hold would delay the batch's row commands. Near a late read even capture's own waits
+  // for the limit, because W5 has no Prep to hide an ACT hold in.
   always_comb begin
     request = 1'b0;
     request_next = '{all: 1'b0, index: pick_index, urgent: at_limit || take_own};
     if (use_subbank) begin
       request = pick_found && (round_open || owed || (may_pull_in && !pay_only)) &&
-          (!read_phase || at_limit || take_own);
+          (!read_phase || at_limit || take_own) && (!read_near_late || at_limit);
     end else begin
       request_next.all = 1'b1;
       request_next.index = '0;
@@ -349,6 +351,10 @@ module eph_refresh
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       $rose(ref_valid) && !ref_req.all && !ref_req.urgent |->
       ($past(batch_index) & index_mask(1'b0, ref_req.index)) == '0);
+  eph_refresh_none_near_late :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $rose(ref_valid) && !ref_req.all |-> !$past(read_near_late) || $past(at_limit));
+
   eph_refresh_none_before_enable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !enable |-> debt == '0 && !$rose(ref_valid));
   eph_refresh_none_while_held :

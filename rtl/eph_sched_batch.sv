@@ -59,6 +59,8 @@ module eph_sched_batch
     // read phase admission, from registered bits
     output logic read_cut,
     output logic read_late,
+    output logic read_near_late,
+    output logic batch_late,
     output logic [CountWidth-1:0] eligible_count,
     output logic [BanksPerGroup-1:0] due_index,
     output logic [BanksPerGroup-1:0] read_index,
@@ -103,6 +105,7 @@ module eph_sched_batch
   logic [Entries-1:0] cut;
   logic [2:0] capture_depth;
   logic [2:0] other_depth;
+  logic [Entries-1:0] late;
 
   logic [Entries-1:0][Entries-1:0] older_read;
   logic [Entries-1:0][Entries-1:0] row_conflict;
@@ -241,7 +244,8 @@ module eph_sched_batch
   end
 
   // Cut reads: left in a dropped batch, which every return to Write is, or trimmed. They stay
-  // cut until their RD or until a batch takes them again. The scrub read is never cut.
+  // cut until their RD or until a batch takes them again. A dropped scrub read only loses its
+  // batch bit, so it neither makes a phase due nor heads the next batch.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cut <= '0;
     else if (batch_form) cut <= cut & ~taken & rq_pending & ~read_issued;
@@ -293,6 +297,8 @@ module eph_sched_batch
       capture_depth <= '0;
       other_depth <= '0;
       read_late <= 1'b0;
+      read_near_late <= 1'b0;
+      late <= '0;
     end else begin
       logic [CountWidth-1:0] count;
       logic [BanksPerGroup-1:0] batched;
@@ -300,18 +306,22 @@ module eph_sched_batch
       logic [BanksPerGroup-1:0] waiting;
       logic [2:0] held_depth;
       logic [2:0] free_depth;
-      logic late;
+      logic late_any;
+      logic near_any;
       count = '0;
       batched = '0;
       due = '0;
       waiting = '0;
       held_depth = '0;
       free_depth = '0;
-      late = 1'b0;
+      late_any = 1'b0;
+      near_any = 1'b0;
       for (int entry = 0; entry < Entries; entry++) begin
+        late[entry] <= Host[entry] && rq_pending[entry] && 32'(rq_age[entry]) >= 32'(LateAge);
         if (Host[entry]) begin
           count += CountWidth'(eligible[entry]);
-          if (eligible[entry] && 32'(rq_age[entry]) >= 32'(LateAge)) late = 1'b1;
+          if (eligible[entry] && 32'(rq_age[entry]) >= 32'(LateAge)) late_any = 1'b1;
+          if (eligible[entry] && 32'(rq_age[entry]) >= 32'(LateAge - LateLead)) near_any = 1'b1;
           if (batch[entry]) batched[rq_addr[entry].bank] = 1'b1;
           if (rq_pending[entry]) begin
             waiting[rq_addr[entry].bank] = 1'b1;
@@ -331,7 +341,8 @@ module eph_sched_batch
       ref_due_hold <= ref_valid && !ref_req.all && (due & ref_pending_index) != '0;
       capture_depth <= held_depth;
       other_depth <= free_depth;
-      read_late <= late;
+      read_late <= late_any;
+      read_near_late <= near_any;
 
       // a chain of batch reads in one bank is ready once its first link hits
       batch_rows_open <= !batch_form && (count_bank & ~count_hit_bank) == '0;
@@ -341,6 +352,7 @@ module eph_sched_batch
   // ORs of registered bits, off the ready stage's path
   assign batch_any = (batch & counted) != '0;
   assign batch_all_hit = batch_any && batch_rows_open;
+  assign batch_late = (batch & late) != '0;
   assign batch_row_wait = batch_active && (batch & rq_pending & ~rq_row_hit) != '0;
   assign floor_cost = eph_floor_cost(capture_depth, other_depth);
 
@@ -357,6 +369,10 @@ module eph_sched_batch
   // every return to Write drops the batch, so no batch bit is set in Write
   eph_sched_batch_none_in_write :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mode == ModeWrite |-> batch == '0);
+
+  // a read late enough for W5 is near late too
+  eph_sched_batch_near_before_late :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_late |-> read_near_late);
 
   // the scrub read is never cut, and never shares its bank with a host batch read it joined
   if (CFG.ecc != 0) begin : g_scrub_checks
@@ -375,6 +391,11 @@ module eph_sched_batch
 
     eph_sched_scrub_not_cut :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (cut & Scrub) == '0);
+
+    // a dropped scrub read has no batch bit in Write
+    eph_sched_scrub_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        batch_drop |=> (batch & Scrub) == '0 && (cut & Scrub) == '0);
 
     eph_sched_scrub_own_bank :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

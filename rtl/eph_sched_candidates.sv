@@ -117,6 +117,8 @@ module eph_sched_candidates
     // read phase admission
     output logic read_cut,
     output logic read_late,
+    output logic read_near_late,
+    output logic batch_late,
     output logic [RqCountWidth-1:0] eligible_count,
     output logic [BanksPerGroup-1:0] due_index,
     output logic [BanksPerGroup-1:0] read_index,
@@ -267,6 +269,8 @@ module eph_sched_candidates
       .batch_index(batch_index),
       .read_cut(read_cut),
       .read_late(read_late),
+      .read_near_late(read_near_late),
+      .batch_late(batch_late),
       .eligible_count(eligible_count),
       .due_index(due_index),
       .read_index(read_index),

@@ -37,6 +37,7 @@ module eph_sched_mode
     // admission
     input logic read_cut,
     input logic read_late,
+    input logic batch_late,
     input logic [RqCountWidth-1:0] eligible_count,
     input logic [RqCountWidth-1:0] read_fit,
     input logic [RqCountWidth-1:0] update_fit,
@@ -64,6 +65,7 @@ module eph_sched_mode
 
   localparam int IdleWidth = $clog2(ModeIdleCycles + 1);
   localparam int PrepWidth = $clog2(PrepLimit + 1);
+  localparam int GapWidth = $clog2(LateGap + 1);
 
   logic [IdleWidth-1:0] idle_cycles;
   logic [PrepWidth-1:0] prep_cycles;
@@ -89,7 +91,10 @@ module eph_sched_mode
   update_state_e update_state;
   logic urgent_other;
   logic urgent_held;
-  logic uncut_batch;
+  logic late_batch;
+  logic batch_by_late;
+  logic [GapWidth-1:0] late_gap_count;
+  logic late_gap_ok;
   eph_mode_e mode_next;
   eph_mode_exit_e exit_next;
 
@@ -107,7 +112,9 @@ module eph_sched_mode
   assign batch_min = (policy.batch_min == '0) ? 6'd1 : policy.batch_min;
   assign admit = (read_fit >= RqCountWidth'(batch_min)) && !capture_pressure && !headroom_low &&
       !ref_due_hold;
-  assign capture_critical = (write_count >= WqCountWidth'(policy.wm_high)) || capture_pressure;
+  // A batch that holds a late read is not cut for a full write queue, only for FIFO pressure.
+  assign capture_critical = capture_pressure ||
+      ((write_count >= WqCountWidth'(policy.wm_high)) && !late_batch);
   assign host_due = host_any && eligible_count != '0 &&
       (read_due || (read_count >= RqCountWidth'(policy.batch_count)) || read_cut);
   assign phase_due = (host_due || scrub_wanted) && !update_prepare && admit;
@@ -122,6 +129,8 @@ module eph_sched_mode
   assign urgent_other = owner_valid && owner_hit && (owner_read == mode_write);
   assign urgent_held = owner_valid && owner_hit && (owner_read != mode_write);
 
+  assign late_gap_ok = late_gap_count == GapWidth'(LateGap);
+
   always_comb begin
     exit_next = ExitNone;
     if (!hold && !urgent_held) begin
@@ -133,13 +142,14 @@ module eph_sched_mode
                    idle_cycles >= IdleWidth'(ModeIdleCycles))
             exit_next = ExitW4;
           else if (switch_ok && urgent_other) exit_next = ExitU;
-          else if (switch_ok && read_late && !capture_pressure && !update_done) exit_next = ExitW5;
+          else if (switch_ok && read_late && !capture_pressure && !update_done && late_gap_ok)
+            exit_next = ExitW5;
         end
         ModePrep: begin
           // The rows of batch reads in capture's own banks open only in Read, so the switch
           // does not wait for a batch read to be a ready hit.
           if (switch_ok && batch_any &&
-              (batch_all_hit || prep_cycles >= PrepWidth'(PrepLimit) || !write_any || read_late))
+              (batch_all_hit || prep_cycles >= PrepWidth'(PrepLimit) || !write_any || late_batch))
             exit_next = ExitP2;
           else if (capture_critical || (!batch_any && prep_cycles >= PrepWidth'(PrepLimit)))
             exit_next = ExitP3;
@@ -147,7 +157,7 @@ module eph_sched_mode
         end
         ModeRead: begin
           if (switch_ok && write_hit && !batch_any) exit_next = ExitR2;
-          else if (switch_ok && write_hit && capture_critical && !uncut_batch) exit_next = ExitR3;
+          else if (switch_ok && write_hit && capture_critical) exit_next = ExitR3;
           else if (switch_ok && write_hit && !read_any) exit_next = ExitR4;
           else if (switch_ok && urgent_other) exit_next = ExitU;
         end
@@ -182,7 +192,9 @@ module eph_sched_mode
       mode_exit <= ExitNone;
       idle_cycles <= '0;
       prep_cycles <= '0;
-      uncut_batch <= 1'b0;
+      late_batch <= 1'b0;
+      batch_by_late <= 1'b0;
+      late_gap_count <= GapWidth'(LateGap);
       read_phase_start <= 1'b0;
     end else begin
       mode <= mode_next;
@@ -204,9 +216,15 @@ module eph_sched_mode
       else if (mode == ModePrep && !hold && prep_cycles != PrepWidth'(PrepLimit))
         prep_cycles <= prep_cycles + 1'b1;
 
-      // a read at age_cap or LateAge is served with its whole batch
-      if (exit_next inside {ExitU, ExitW5} && mode_next == ModeRead) uncut_batch <= 1'b1;
-      else if (mode_next != ModeRead || !batch_any) uncut_batch <= 1'b0;
+      // batch bits show a cycle after the forming, and the late bits are registered there
+      late_batch <= !batch_form && !batch_drop && batch_any && (late_batch || batch_late);
+
+      // the LateGap wait starts where a W5 phase returns to Write
+      if (batch_form) batch_by_late <= exit_next == ExitW5;
+      else if (batch_drop) batch_by_late <= 1'b0;
+
+      if (batch_drop && batch_by_late) late_gap_count <= '0;
+      else if (!late_gap_ok) late_gap_count <= late_gap_count + 1'b1;
     end
   end
 
@@ -293,28 +311,42 @@ module eph_sched_mode
   // capture bound: critical capture ends a read phase once a write is a ready hit
   eph_mode_capture_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      mode == ModeRead && capture_critical && write_hit && switch_ok && !uncut_batch && !hold &&
-      !urgent_held |=> mode == ModeWrite);
+      mode == ModeRead && capture_critical && write_hit && switch_ok && !hold && !urgent_held |=>
+      mode == ModeWrite);
 
   // urgent bound: an urgent ready hit of the other mode ends a phase free to switch
   eph_mode_urgent_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       urgent_other && switch_ok && !hold |-> exit_next != ExitNone);
 
-  // late-read bound: a late read ends a write phase free to switch
+  // late-read bound: a late read ends a write phase free to switch, once LateGap has passed
   eph_mode_late_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mode == ModeWrite && read_late && switch_ok && !hold && !urgent_held && !capture_pressure &&
-      !update_done |=> mode == ModeRead || mode == ModePrep);
+      !update_done && late_gap_ok |=> mode == ModeRead || mode == ModePrep);
 
-  eph_mode_late_prep :
+  eph_mode_late_gap :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      mode == ModePrep && read_late && batch_any && switch_ok && !hold && !urgent_held |=>
-      mode != ModePrep);
+      batch_drop && batch_by_late |=> !late_gap_ok);
 
   eph_mode_late_only :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      exit_next == ExitW5 |-> read_late && !capture_pressure);
+      exit_next == ExitW5 |-> read_late && !capture_pressure && late_gap_ok);
+
+  // a batch with a late read returns to Write only on pressure, urgency or once it is served
+  eph_mode_late_batch_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      late_batch && mode_next == ModeWrite && mode != ModeWrite |->
+      exit_next == ExitU || (exit_next inside {ExitP3, ExitR3} && capture_pressure) ||
+      (exit_next inside {ExitP3, ExitR2, ExitR4} && !batch_any));
+
+  eph_mode_late_batch_prep :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      mode == ModePrep && late_batch && batch_any && switch_ok && !hold && !urgent_held |=>
+      mode == ModeRead);
+
+  eph_mode_late_batch_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mode == ModeWrite |-> !late_batch);
 
   // one read phase for each update
   eph_mode_update_one_phase :

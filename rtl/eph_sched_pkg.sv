@@ -30,6 +30,13 @@ package eph_sched_pkg;
   // the insert and summary stages 8.
   localparam int LateAge = 866;
 
+  // W5 spacing: a W5 phase costs capture up to 36 bursts, drained at 0.144 a cycle
+  localparam int LateGap = 250;
+
+  // Lead over LateAge at which non-urgent REFsb stop, so that no ACT hold of one is left when
+  // W5 fires: request 1, last WR 2, last PRE 34 and the hold after it 25, rounded up.
+  localparam int LateLead = 64;
+
   // Read phase admission. A phase of n reads stops capture writes for 20 + 2n cycles, or for
   // the floor of its deepest chain, and capture adds one burst every 3 cycles meanwhile.
   localparam int StopBase = 20;

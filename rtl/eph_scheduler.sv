@@ -56,6 +56,7 @@ module eph_scheduler
     output logic own_room_phase,
     output logic own_room_idle,
     output logic read_waiting,
+    output logic read_near_late,
 
     output logic col_issue_valid,
     output eph_col_issue_t col_issue,
@@ -99,6 +100,7 @@ module eph_scheduler
   logic scrub_wanted;
   logic read_cut;
   logic read_late;
+  logic batch_late;
   logic [RqCountWidth-1:0] eligible_count;
   logic [RqCountWidth-1:0] read_fit;
   logic [RqCountWidth-1:0] update_fit;
@@ -284,6 +286,8 @@ module eph_scheduler
       .index_busy(index_busy),
       .read_cut(read_cut),
       .read_late(read_late),
+      .read_near_late(read_near_late),
+      .batch_late(batch_late),
       .eligible_count(eligible_count),
       .due_index(due_index),
       .read_index(read_index),
@@ -339,6 +343,7 @@ module eph_scheduler
       .update_prepare(update_prepare),
       .read_cut(read_cut),
       .read_late(read_late),
+      .batch_late(batch_late),
       .eligible_count(eligible_count),
       .read_fit(read_fit),
       .update_fit(update_fit),

@@ -22,6 +22,7 @@ module eph_sched_mode_formal
     input logic update_prepare,
     input logic read_cut,
     input logic read_late,
+    input logic batch_late,
     input logic [2:0] eligible_count,
     input logic [2:0] read_fit,
     input logic [2:0] update_fit,
@@ -107,6 +108,7 @@ module eph_sched_mode_formal
       .update_prepare(update_prepare),
       .read_cut(read_cut),
       .read_late(read_late),
+      .batch_late(batch_late),
       .eligible_count(eligible_count),
       .read_fit(read_fit),
       .update_fit(update_fit),
@@ -164,6 +166,8 @@ module eph_sched_mode_formal
     assume (eligible_count <= read_count);
     assume (!read_cut || host_any);
     assume (!read_late || eligible_count != 0);
+    // the per-entry late bits are free, only a batch read can carry one
+    assume (!batch_late || (batch_any && mode != ModeWrite));
     assume (read_fit <= 3'd4 && update_fit <= 3'd4);
     assume (wm_low < wm_high && wm_high <= 3'd4 && batch_count != 0 && batch_min <= 3'd4);
     if (!in_reset) begin
@@ -195,8 +199,17 @@ module eph_sched_mode_formal
   logic empty_prev;
   logic [6:0] prep_age;
   logic prep_over_prev;
-  logic urgent_batch_seen;
-  logic late_prev;
+  logic late_batch;
+  logic w5_phase;
+  logic w5_end;
+  logic [8:0] late_gap;
+  logic late_gap_ok;
+  logic w5_seen;
+  logic [8:0] since_w5;
+  logic late_return_prev;
+  logic late_exit_pressure;
+  logic late_exit_empty;
+  logic [6:0] late_wait;
   logic [6:0] critical_wait;
   logic [6:0] urgent_write_wait;
   logic [6:0] urgent_read_wait;
@@ -208,7 +221,11 @@ module eph_sched_mode_formal
   assign update_ready = update_step == 2'd1 && eligible_count != 0 && !capture_pressure &&
       (update_fit >= eligible_count || update_force);
   assign p1_allowed = (admitted && !update_prepare) || update_ready;
-  assign capture_critical = write_count >= wm_high || capture_pressure;
+  assign capture_critical = (write_count >= wm_high && !late_batch) || capture_pressure;
+
+  // the return to Write that ends a W5 phase, whose first Read cycle shows ExitW5
+  assign w5_end = batch_drop && (w5_phase || mode_exit == ExitW5);
+  assign late_gap_ok = late_gap >= 9'(LateGap);
 
   always_ff @(posedge clk) begin
     if (in_reset) begin
@@ -229,8 +246,15 @@ module eph_sched_mode_formal
       empty_prev <= 1'b0;
       prep_age <= '0;
       prep_over_prev <= 1'b0;
-      urgent_batch_seen <= 1'b0;
-      late_prev <= 1'b0;
+      late_batch <= 1'b0;
+      w5_phase <= 1'b0;
+      late_gap <= 9'(LateGap);
+      w5_seen <= 1'b0;
+      since_w5 <= '1;
+      late_return_prev <= 1'b0;
+      late_exit_pressure <= 1'b0;
+      late_exit_empty <= 1'b0;
+      late_wait <= '0;
       critical_wait <= '0;
       urgent_write_wait <= '0;
       urgent_read_wait <= '0;
@@ -264,13 +288,31 @@ module eph_sched_mode_formal
       if (mode != ModePrep) prep_age <= '0;
       else if (!hold && prep_age != '1) prep_age <= prep_age + 1'b1;
       prep_over_prev <= mode == ModePrep && prep_age >= 7'(PrepLimit) && !held;
-      late_prev <= (mode == ModeWrite && !held && read_late && switch_ok && !capture_pressure &&
-          update_step != 2'd3) || (mode == ModePrep && !held && read_late && switch_ok && batch_any);
+      // a batch holding a late read, and the LateGap wait after a W5 phase
+      late_batch <= !batch_form && !batch_drop && batch_any && (late_batch || batch_late);
+      if (mode_exit == ExitW5) w5_phase <= 1'b1;
+      else if (mode == ModeWrite) w5_phase <= 1'b0;
+      if (w5_end) late_gap <= '0;
+      else if (!late_gap_ok) late_gap <= late_gap + 1'b1;
+      if (mode_exit == ExitW5) begin
+        w5_seen  <= 1'b1;
+        since_w5 <= 9'd1;
+      end else if (since_w5 != '1) begin
+        since_w5 <= since_w5 + 1'b1;
+      end
 
-      if (mode_exit inside {ExitU, ExitW5} && mode == ModeRead) urgent_batch_seen <= 1'b1;
-      else if (mode != ModeRead || !batch_any) urgent_batch_seen <= 1'b0;
+      // how a phase with a late batch may end
+      late_return_prev <= late_batch && batch_drop;
+      late_exit_pressure <= capture_pressure;
+      late_exit_empty <= !batch_any;
+
+      // a late read waits outside Read while nothing excuses it
+      late_wait <= (((mode == ModeWrite && read_late && !capture_pressure && update_step != 2'd3 &&
+                      late_gap_ok) || (mode == ModePrep && late_batch && batch_any)) && !held &&
+                    late_wait != '1) ? late_wait + 1'b1 : '0;
+
       critical_wait <= (mode == ModeRead && capture_critical && write_hit && !held &&
-                        !urgent_batch_seen && critical_wait != '1) ? critical_wait + 1'b1 : '0;
+                        critical_wait != '1) ? critical_wait + 1'b1 : '0;
 
       // P1 and P3 restart the wait of an urgent read
       urgent_write_wait <= (mode == ModeRead && owner_hit && !owner_read && !hold &&
@@ -300,8 +342,15 @@ module eph_sched_mode_formal
       if (scrub_phase) assert (mode != ModeWrite);
       // Prep bound
       if (prep_over_prev) assert (mode != ModePrep);
-      // late-read bound
-      if (late_prev) assert (mode != mode_prev);
+      // late-read bound: W5, or P2 on a late batch
+      assert (late_wait <= 7'(ModeIdleCycles + 1));
+      if (mode_exit == ExitW5) assert (late_gap_ok);
+      if (mode_exit == ExitW5 && w5_seen) assert (since_w5 >= 9'(LateGap));
+      // a late batch returns to Write on pressure, urgency or empty
+      if (late_return_prev)
+        assert (mode_exit == ExitU ||
+                (mode_exit inside {ExitP3, ExitR3} && (late_exit_pressure || late_exit_empty)) ||
+                (mode_exit inside {ExitR2, ExitR4} && late_exit_empty));
       assert (critical_wait <= 7'(ModeIdleCycles + 1));
       assert (urgent_write_wait <= 7'(ModeIdleCycles + 1));
       assert (urgent_read_wait <= 7'(ModeIdleCycles + 1));
