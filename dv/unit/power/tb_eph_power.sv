@@ -36,6 +36,7 @@ module tb_eph_power;
   logic read_phase_start;
   logic read_phase;
   logic read_waiting;
+  logic read_near_late;
   logic [BanksPerGroup-1:0] batch_index;
   logic [BanksPerGroup-1:0] due_index;
   logic [BanksPerGroup-1:0] read_index;
@@ -82,6 +83,7 @@ module tb_eph_power;
       .read_phase_start(read_phase_start),
       .read_phase(read_phase),
       .read_waiting(read_waiting),
+      .read_near_late(read_near_late),
       .batch_index(batch_index),
       .due_index(due_index),
       .read_index(read_index),
@@ -272,6 +274,7 @@ module tb_eph_power;
     read_phase_start = 1'b0;
     read_phase = 1'b0;
     read_waiting = 1'b0;
+    read_near_late = 1'b0;
     batch_index = '0;
     due_index = '0;
     read_index = '0;
@@ -619,6 +622,33 @@ module tb_eph_power;
              waited + 39);
   endtask
 
+  // While a host read is near LateAge no REFsb goes below the limit, capture's own early one
+  // included. At the limit the urgent REFsb still goes.
+  task automatic case_refsb_near_late();
+    int below = 0;
+    int at_limit_seen = 0;
+    bit was_valid = 0;
+    start_capture();
+    own_room_idle = 1'b1;
+    own_room_phase = 1'b1;
+    read_near_late = 1'b1;
+    for (int i = 0; i < 1200; i++) begin
+      @(posedge clk);
+      #0.1;
+      if (i == 400) pulse_read_phase();
+      if (ref_valid && !was_valid && !ref_req.all) begin
+        if (u_refresh.debt < $signed({4'd0, policy.refresh_limit}) || !ref_req.urgent) below++;
+        else at_limit_seen++;
+      end
+      was_valid = ref_valid;
+    end
+    check(below == 0, $sformatf("%0d REFsb below the limit while a read was near late", below));
+    check(at_limit_seen > 0, "no REFsb at the limit while a read was near late");
+    read_near_late = 1'b0;
+    wait_cycles(400);
+    $display("near-late read: %0d REFsb at the limit, %0d below it", at_limit_seen, below);
+  endtask
+
   // Indices of due reads get no REFsb before the limit, and while an update is prepared neither
   // do indices holding any read. A request below the limit shows in ref_soft_index.
   task automatic case_due_and_read_index();
@@ -822,6 +852,7 @@ module tb_eph_power;
     case_dwell_boundary();
     case_own_index_at_low();
     case_own_index_at_read_phase();
+    case_refsb_near_late();
     case_batch_index();
     case_due_and_read_index();
     case_entry_withdrawn();

@@ -94,6 +94,7 @@ module tb_eph_scheduler;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BanksPerGroup-1:0] batch_index;
   logic read_waiting;
+  logic read_near_late;
 
   eph_scheduler #(
       .CFG(CFG)
@@ -140,6 +141,7 @@ module tb_eph_scheduler;
       .read_phase(read_phase),
       .batch_index(batch_index),
       .read_waiting(read_waiting),
+      .read_near_late(read_near_late),
       .col_issue_valid(col_issue_valid),
       .col_issue(col_issue),
       .bank_open(bank_open),
@@ -1900,6 +1902,9 @@ module tb_eph_scheduler;
     test_chain_limit();
     test_cut_read();
     test_late_read();
+    test_late_in_batch();
+    test_late_refresh_cut();
+    test_late_repeat();
     test_refsb_trim();
     test_update_steps();
     if (CFG.ecc != 0) test_scrub();

@@ -231,6 +231,158 @@
     drain(4000, "late");
   endtask
 
+  // first switch of a kind at or after a cycle, NoSwitch if none
+  localparam int NoSwitch = 32'h7fff_ffff;
+
+  function automatic int exit_at(eph_sched_pkg::eph_mode_exit_e exit_, int after);
+    foreach (switches[i]) if (switches[i].cycle >= after && switches[i].exit_ == exit_) return switches[i].cycle;
+    return NoSwitch;
+  endfunction
+
+  function automatic int write_return_at(int after);
+    foreach (switches[i])
+    if (switches[i].cycle >= after && switches[i].exit_ inside {eph_sched_pkg::ExitP3,
+        eph_sched_pkg::ExitR2, eph_sched_pkg::ExitR3, eph_sched_pkg::ExitR4})
+      return switches[i].cycle;
+    return NoSwitch;
+  endfunction
+
+  // A chain of reads admitted by P1 turns late in Read. The full write queue must not cut it by
+  // R3 before its last RD, because W5 could not bring the cut links back in time.
+  task automatic test_late_in_batch();
+    int r[3];
+    int count;
+    int start;
+    int late_at;
+    int read_at;
+    int cut_at;
+    int waited;
+    restart("late in batch: R3 does not cut a batch read that has turned late");
+    count = 0;
+    write_stream(40, count);
+    wait_mode(1, 200, "late in batch");
+    capture_headroom_low = 1'b1;
+    for (int i = 0; i < 3; i++) push(0, 1, 10 + i, 5, r[i]);
+    start = cycle;
+    write_stream(eph_sched_pkg::LateAge - 40, count);
+    capture_headroom_low = 1'b0;
+
+    // admitted, then fill the write queue to one below wm_high
+    read_at = Never;
+    while (read_at == Never && cycle - start < eph_sched_pkg::LateAge + 100) begin
+      if (!dut.mode_write) read_at = cycle;
+      else write_stream(1, count);
+    end
+    if (read_at == Never) $fatal(1, "late in batch: no read phase, switches%s", switch_list(start));
+    while (wq_count < int'(policy.wm_high) - 1) begin
+      int id;
+      push(1, 16 + count % BankGroups, 1, (count / BankGroups) % 64, id);
+      count++;
+      step();
+    end
+
+    // the queue reaches wm_high once the batch reads are late
+    late_at = start + eph_sched_pkg::LateAge + 10;
+    while (cycle < late_at) step();
+    if (issue_time.exists(r[2]))
+      $fatal(1, "late in batch: chain served at %0d, before it turned late, switches%s",
+             issue_cycle[r[2]] - insert_cycle[r[2]], switch_list(start));
+    while (!issue_time.exists(r[2]) && cycle - late_at < 600) begin
+      int id;
+      if (wq_count < int'(policy.wm_high) + 2) begin
+        push(1, 16 + count % BankGroups, 1, (count / BankGroups) % 64, id);
+        count++;
+      end
+      step();
+    end
+    if (!issue_time.exists(r[2])) $fatal(1, "late in batch: last link never issued");
+    cut_at = exit_at(eph_sched_pkg::ExitR3, late_at);
+    waited = issue_cycle[r[2]] - insert_cycle[r[2]];
+    $display("  Read from %0d, last link after %0d cycles, switches%s", read_at - start, waited,
+             switch_list(start));
+    if (cut_at < issue_cycle[r[2]])
+      $fatal(1, "late in batch: R3 at %0d cut a late batch read", cut_at - start);
+    drain(4000, "late in batch");
+  endtask
+
+  // A W5 phase held by an urgent REFsb of its index is still cut by R3 when a stream FIFO
+  // reports pressure, within the switch bound.
+  task automatic test_late_refresh_cut();
+    int r[3];
+    int count;
+    int start;
+    int w5_at;
+    int pressure_at;
+    int cut_at;
+    restart("late refresh cut: R3 on pressure ends a W5 phase held by a refresh");
+    count = 0;
+    write_stream(40, count);
+    wait_mode(1, 200, "late refresh cut");
+    capture_headroom_low = 1'b1;
+    for (int i = 0; i < 3; i++) push(0, 1, 10 + i, 5, r[i]);
+    start = cycle;
+    while (!(dut.u_mode.exit_next == eph_sched_pkg::ExitW5) &&
+           cycle - start < eph_sched_pkg::LateAge + 100)
+      write_stream(1, count);
+    if (dut.u_mode.exit_next != eph_sched_pkg::ExitW5)
+      $fatal(1, "late refresh cut: no W5, switches%s", switch_list(start));
+    w5_at = cycle;
+    request_refresh(0, 1, 1);
+    write_stream(4, count);
+    pressure_at = cycle;
+    capture_pressure = 1'b1;
+    while (exit_at(eph_sched_pkg::ExitR3, w5_at) == NoSwitch && cycle - pressure_at < 200) begin
+      int id;
+      if (wq_count < int'(policy.wm_high) - 2) begin
+        push(1, 16 + count % BankGroups, 1, (count / BankGroups) % 64, id);
+        count++;
+      end
+      step();
+    end
+    capture_pressure = 1'b0;
+    cut_at = exit_at(eph_sched_pkg::ExitR3, w5_at);
+    $display("  R3 %0d cycles after pressure, switches%s", cut_at - pressure_at,
+             switch_list(start));
+    if (cut_at - pressure_at > eph_sched_pkg::ModeIdleCycles + 1 + 4)
+      $fatal(1, "late refresh cut: pressure held off for %0d cycles", cut_at - pressure_at);
+    capture_headroom_low = 1'b0;
+    drain(4000, "late refresh cut");
+  endtask
+
+  // Four late reads to other rows of one bank. The youngest is past the chain limit and stays
+  // out of the first W5 batch. Once the others are served it is late and eligible, and the next
+  // W5 must wait LateGap cycles after the first W5 phase returns to Write.
+  task automatic test_late_repeat();
+    int r[4];
+    int count;
+    int start;
+    int first_w5;
+    int back_at;
+    int second_w5;
+    policy.age_cap = 12'd1600;
+    restart("late repeat: W5 phases at least LateGap apart");
+    count = 0;
+    write_stream(40, count);
+    wait_mode(1, 200, "late repeat");
+    capture_headroom_low = 1'b1;
+    for (int i = 0; i < 4; i++) push(0, 1, 10 + i, 5, r[i]);
+    start = cycle;
+    write_stream(1500, count, r[3]);
+    capture_headroom_low = 1'b0;
+    first_w5 = exit_at(eph_sched_pkg::ExitW5, start);
+    back_at = write_return_at(first_w5);
+    second_w5 = exit_at(eph_sched_pkg::ExitW5, first_w5 + 1);
+    $display("  W5 at %0d, back in Write at %0d, next W5 at %0d, switches%s", first_w5 - start,
+             back_at - start, second_w5 - start, switch_list(start));
+    if (!issue_time.exists(r[3])) $fatal(1, "late repeat: chain-limited read never issued");
+    if (first_w5 == NoSwitch || back_at == NoSwitch || second_w5 == NoSwitch)
+      $fatal(1, "late repeat: the case did not form two W5 phases");
+    if (second_w5 - back_at < eph_sched_pkg::LateGap)
+      $fatal(1, "late repeat: W5 %0d cycles after the last W5 phase ended", second_w5 - back_at);
+    drain(4000, "late repeat");
+    policy.age_cap = 12'd1000;
+  endtask
+
   // A REFsb below the limit requested just after a batch formed takes the batch reads of its
   // index out of the batch, as cut reads.
   task automatic test_refsb_trim();

@@ -163,6 +163,53 @@
     drain(3000, "scrub last");
   endtask
 
+  // The scrub read joins a batch of host hits but needs an ACT, so R2 drops the batch before its
+  // RD. It loses its batch bit without becoming a cut read, and makes no phase due on its own.
+  task automatic test_scrub_drop();
+    int s;
+    int w;
+    int r[4];
+    int start;
+    int drop_at;
+    restart("scrub read: dropped at R2 without a cut");
+    open_row(1, 2);
+    open_row(2, 4);
+    push(1, 2, 4, 1, w);
+    wait_issue(w, 300, "scrub drop");
+    push_scrub(3, 7, 9, s);
+    for (int i = 0; i < 4; i++) push(0, 1, 2, 10 + i, r[i]);
+    start = cycle;
+    while (!dut.u_mode.batch_form && cycle - start < 600) step();
+    step();
+    if (!dut.u_candidates.batch[ScrubEntry]) $fatal(1, "scrub drop: scrub read not in the batch");
+    while (!issue_time.exists(r[3]) && cycle - start < 600) step();
+    push(1, 2, 4, 2, w);
+    drop_at = NoSwitch;
+    while (drop_at == NoSwitch && cycle - start < 900) begin
+      step();
+      if (dut.u_mode.batch_drop) drop_at = cycle;
+    end
+    if (drop_at == NoSwitch) $fatal(1, "scrub drop: batch never dropped");
+    if (issue_time.exists(s) && issue_cycle[s] <= drop_at)
+      $fatal(1, "scrub drop: scrub RD came before the drop, case not reached");
+    step(2);
+    if (dut.u_candidates.batch[ScrubEntry] || dut.u_candidates.u_batch.cut[ScrubEntry] ||
+        dut.u_candidates.read_cut)
+      $fatal(1, "scrub drop: scrub read kept as batch %0b, cut %0b, read_cut %0b",
+             dut.u_candidates.batch[ScrubEntry], dut.u_candidates.u_batch.cut[ScrubEntry],
+             dut.u_candidates.read_cut);
+    step(200);
+    if (took_exit(eph_sched_pkg::ExitP1, drop_at))
+      $fatal(1, "scrub drop: the dropped scrub read made a phase due, switches%s",
+             switch_list(start));
+    $display("  dropped %0d cycles after the batch formed, switches%s", drop_at - start,
+             switch_list(start));
+    scrub_due = 1'b1;
+    wait_issue(s, 600, "scrub drop");
+    scrub_due = 1'b0;
+    drain(3000, "scrub drop");
+  endtask
+
   // a queued scrub write-back and the scrub read are not work for power or refresh
   task automatic test_scrub_not_work();
     int w;
@@ -190,4 +237,5 @@
     test_scrub_bank_rule();
     test_scrub_last();
     test_scrub_not_work();
+    test_scrub_drop();
   endtask
