@@ -1515,12 +1515,16 @@ that the room covers. A read is eligible when it is unblocked, has been
 queued for a cycle, has fewer than three older pending reads to other
 rows of its bank, and its bank index has no REFsb requested that is not at the
 refresh limit. A batch read whose bank index gets such a REFsb leaves the
-batch. A read that leaves a batch unserved (R3, P3, U or this rule) makes
-the next read phase due. Every return to Write ends the batch. A host read
-that has waited 866 cycles and is eligible is late, and takes the mode to
-Read without admission (W5). Capture is critical when the write queue holds at
-least ``wm_high`` entries or a stream FIFO holds ``fifo_depth`` - 8 records
-or more.
+batch. A host read that leaves a batch unserved (P3, R3, U or this rule)
+makes the next read phase due. Every transition into Write (P3, R2, R3, R4,
+U) drops the batch. A host read left in it makes the next read phase due.
+The scrub read's batch bit is cleared, and it does not make a phase due. A
+host read that is eligible and has waited 866 cycles (LateAge, fixed) is
+late. Capture is critical when a stream FIFO holds ``fifo_depth`` - 8
+records or more, or when the write queue holds at least ``wm_high`` entries
+and no read of the current batch has waited LateAge cycles. Once a batch
+read has waited that long, the write queue check stays off until the batch
+is done.
 
 .. list-table:: Mode transitions
    :header-rows: 1
@@ -1549,11 +1553,11 @@ or more.
      - P2 open
      - every bank the batch owns is open on the row of one of its batch
        reads, or Prep has lasted 64 cycles, or no write is pending, or a
-       read is late
+       batch read has waited LateAge cycles
    * - Prep
      - Write
      - P3 abort
-     - capture critical. Drops the batch.
+     - capture critical
    * - Read
      - Write
      - R2 batch done
@@ -1570,14 +1574,16 @@ or more.
      - other mode
      - U urgent
      - the urgent owner is of the other mode's queue and a ready hit. To
-       Read it forms a batch, and R3 is not taken until that batch is done.
+       Read it forms a batch.
    * - Write
      - Read
      - W5 late
-     - a late read and no stream FIFO holds ``fifo_depth`` - 8 records or
-       more. While an update is prepared it is the update's read phase, and
-       it is not taken after that phase. Forms the batch, and R3 is not
-       taken until that batch is done.
+     - a host read that is eligible has waited 866 cycles (LateAge,
+       fixed), no stream FIFO holds ``fifo_depth`` - 8 records or more, the
+       update step is not Done, and no W5 phase has returned to Write in
+       the last 250 cycles (LateGap, fixed). While an update is in its
+       drain step it is the update's read phase. Forms the batch from every
+       eligible read.
 
 Every transition except P1 and P3 needs ``switch_ok``. While the urgent
 owner belongs to the current mode and is a ready hit, only U can fire. When
@@ -1594,11 +1600,16 @@ the refresh round waits only for the bank index that capture writes, its
 REFsb is requested two cycles after a P1 whose room is at least 56 bursts
 and whose batch holds no read of that index, or while no unblocked read is
 pending and the room is at least 46, but never while an update is being
-prepared.
+prepared. No REFsb below the refresh limit, capture's own included, is
+requested while an eligible host read has waited 802 cycles (LateAge - 64).
 
 Under the load of the zero-loss target, with the reset values, a host read
 has its first R beat within 1,024 cycles of its AR handshake and no record
-is lost. Two further bounds hold whenever no refresh, update, power state or
+is lost. A host read that reaches LateAge eligible has its first R beat
+within 1,024 cycles unless, after it has waited 802 cycles, the scheduler is
+held, an urgent write switches the mode to Write, a stream FIFO reaches
+``fifo_depth`` - 8 records, or a refresh reaches the refresh limit. Two
+further bounds hold whenever no refresh, update, power state or
 init holds the bus and no batch read waits for its row. The urgent bound: the urgent owner, once it is a ready
 hit of the current mode with its timers met, issues within 8 cycles. The
 idle bound: the DFI carries no command for at most 24 cycles while either

@@ -115,23 +115,28 @@ Weaknesses found
        and before it was in a batch, which the refresh rules allow.
    * - cases outside the host read bound
      - A read that is eligible when it has waited ``LateAge`` (866) cycles
-       is served by W5 within 1,024 cycles. Outside that bound are a read
-       left out of every batch by the chain limit (three older reads to
-       other rows of its bank), an update or an urgent owner of the current
-       mode that holds the mode machine in a read's last 158 cycles, FIFO
-       pressure then, and an urgent refresh of the read's index inside its
-       W5 phase. ``REF_MAX_POSTPONE`` reaches the ``refresh_limit`` of 4 on
+       is served within 1,024 cycles, by W5 from Write or by P2 when it is
+       already in a batch. Outside that bound are a read left out of every
+       batch by the chain limit (three older reads to other rows of its
+       bank), a hold or an urgent write that switches the mode to Write
+       after the read has waited 802 cycles, FIFO pressure then, and a
+       refresh of the read's index at the limit. ``REF_MAX_POSTPONE`` reaches the ``refresh_limit`` of 4 on
        every zero_loss seed, because REFsb below the limit is kept off due
        and batch reads and off read phases, so urgent refreshes are common.
        No test makes the chain-limit case after an update.
-   * - W5 after stacked stalls
-     - A W5 phase stops capture for up to 106 cycles and is held against R3.
-       Starting with a backlog above 80 bursts it would stall the merger for
-       more than the 156 cycles of margin. The loss budget covers it just
-       after an R3 cut (108 bursts, 132 cycles), but not after an update's
-       stop followed by an urgent REFsb of capture's index, the sequence of
-       ecc_scrub_host_bank. There W5 came at cycle 31,966 with 59 writes
-       queued and no record was lost, which one run does not prove.
+   * - W5 or R3 cut, then capture's REFsb at the limit
+     - A W5 phase, or a phase cut by R3, followed by an urgent REFsb of
+       capture's bank index at ``refresh_limit`` stalls the merger past its
+       156-cycle margin. The REFsb alone stops capture for 46 bursts, so the
+       pair fits only from a backlog of 70 bursts or less. A W5 phase starts
+       from 72 and ends at 108 (132 cycles of stall, 137 on the ECC build).
+       With the REFsb requested k cycles after the switch the backlog
+       reaches 126 bursts and the stall 186 + k cycles. Pressure now always
+       ends the phase by R3, which saves about 25 cycles of stop and is not
+       enough. ``refresh_limit`` is reached on every zero_loss seed, so the
+       sequence can occur under the zero-loss load. The loss budget does
+       not cover it. A fix would have to be in the refresh unit, which
+       would take capture's REFsb before the limit when a W5 is near.
    * - Prep over its row
      - zero_loss measured a Prep term of 65 cycles against its budget row
        of 64, which was not analysed.
