@@ -42,6 +42,15 @@ Failing tests and missed targets
        register polls by a cycle, which shifts the run. Seeds 2 to 4 gave
        exactly two each, so the case is marginal at this length. The test
        is listed in ``dv/tests/known_failing.txt``.
+   * - urgent_read_batch
+     - The test sets ``age_cap`` to 400 and expects the batch that U forms
+       for the urgent read to issue with no WR between its first and last
+       RD. R3 is no longer held off after U, and the write queue term of
+       capture critical stays off only for a batch read that has waited
+       LateAge (866) cycles. A read urgent at 400 is not late, so R3 cuts
+       the batch when the write queue reaches ``wm_high`` (5 WR between
+       the RDs on seed 1). The test is listed in
+       ``dv/tests/known_failing.txt``.
    * - register and interrupt timing
      - apb_read_timing, irq_set_timing and ecc_irq_timing fail on both
        builds. They were measured before the register read path change. They compare
@@ -124,6 +133,12 @@ Weaknesses found
        every zero_loss seed, because REFsb below the limit is kept off due
        and batch reads and off read phases, so urgent refreshes are common.
        No test makes the chain-limit case after an update.
+   * - U batch with ``age_cap`` below LateAge
+     - A batch formed by U is kept whole against a full write queue only
+       through late_batch, which assumes that an urgent read has waited
+       LateAge cycles. That holds for the reset ``age_cap`` of 1,000. With
+       ``age_cap`` below 866, R3 can cut the urgent read's batch, and its
+       cut reads wait for the next read phase.
    * - W5 or R3 cut, then capture's REFsb at the limit
      - A W5 phase, or a phase cut by R3, followed by an urgent REFsb of
        capture's bank index at ``refresh_limit`` stalls the merger past its
