@@ -306,8 +306,8 @@ registered summaries:
 * ``read_late``: an eligible host read has waited ``LateAge`` (866)
   cycles.
 * ``late_batch``: a register, set in the cycle after a batch read has
-  waited ``LateAge`` cycles and cleared when the batch is dropped or has no
-  read left.
+  waited ``LateAge`` cycles or after U has taken the mode to Read, and
+  cleared when the batch is dropped or has no read left.
 
 The ingress reports pressure when any stream FIFO holds at least
 ``fifo_depth - 8`` records. Records are lost in the stream FIFOs, not in the
@@ -438,9 +438,10 @@ claimed then.
 
 The urgent owner is a starvation guard. ``age_cap`` is above the read
 latency bound under the zero-loss load, so U does not fire there. Outside
-that load a read at ``age_cap`` is served with a whole batch. That read is
-late, so ``late_batch`` keeps the write queue level from cutting the
-batch, and one read a phase cannot become the steady state.
+that load a read at ``age_cap`` is served with a whole batch. U sets
+``late_batch``, so the write queue level does not cut the batch even where
+``age_cap`` is programmed below ``LateAge``, and one read a phase cannot
+become the steady state. FIFO pressure still cuts it.
 
 W5 is the host read bound's own guard. Admission waits for capture room,
 and after stalls that follow each other (an update, then an urgent REFsb

@@ -783,6 +783,13 @@ tests that they name do not exist yet and are to be written with the RTL.
      - Case A is 969 cycles (wait 717). On the ECC build the worst covered
        case is 976 cycles, and the worst covered merger stall 137.
      - \-
+   * - L8
+     - Found in integration, not by the review. With the R3 hold-off gone, a
+       U batch whose read is urgent below LateAge (``age_cap`` programmed
+       under 866) was cut by R3 at ``wm_high``.
+     - medium
+     - U sets ``late_batch``, so only FIFO pressure cuts a U batch.
+     - urgent_read_batch
 
 Review of sideband ECC
 ----------------------

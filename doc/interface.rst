@@ -1523,8 +1523,8 @@ host read that is eligible and has waited 866 cycles (LateAge, fixed) is
 late. Capture is critical when a stream FIFO holds ``fifo_depth`` - 8
 records or more, or when the write queue holds at least ``wm_high`` entries
 and no read of the current batch has waited LateAge cycles. Once a batch
-read has waited that long, the write queue check stays off until the batch
-is done.
+read has waited that long, or once U has taken the batch to Read, the write
+queue check stays off until the batch is done.
 
 .. list-table:: Mode transitions
    :header-rows: 1

@@ -3,6 +3,8 @@ module eph_sched_mode
   import eph_sched_pkg::*;
 #(
     parameter eph_cfg_t CFG = EphCfgDefault,
+    // the mode proof runs with a shorter gap
+    parameter int GapCycles = LateGap,
     localparam int WqCountWidth = $clog2(CFG.wq_depth) + 1,
     localparam int RqCountWidth = $clog2(CFG.rq_depth) + 1
 ) (
@@ -65,7 +67,7 @@ module eph_sched_mode
 
   localparam int IdleWidth = $clog2(ModeIdleCycles + 1);
   localparam int PrepWidth = $clog2(PrepLimit + 1);
-  localparam int GapWidth = $clog2(LateGap + 1);
+  localparam int GapWidth = $clog2(GapCycles + 1);
 
   logic [IdleWidth-1:0] idle_cycles;
   logic [PrepWidth-1:0] prep_cycles;
@@ -129,7 +131,7 @@ module eph_sched_mode
   assign urgent_other = owner_valid && owner_hit && (owner_read == mode_write);
   assign urgent_held = owner_valid && owner_hit && (owner_read != mode_write);
 
-  assign late_gap_ok = late_gap_count == GapWidth'(LateGap);
+  assign late_gap_ok = late_gap_count == GapWidth'(GapCycles);
 
   always_comb begin
     exit_next = ExitNone;
@@ -194,7 +196,7 @@ module eph_sched_mode
       prep_cycles <= '0;
       late_batch <= 1'b0;
       batch_by_late <= 1'b0;
-      late_gap_count <= GapWidth'(LateGap);
+      late_gap_count <= GapWidth'(GapCycles);
       read_phase_start <= 1'b0;
     end else begin
       mode <= mode_next;
@@ -216,8 +218,12 @@ module eph_sched_mode
       else if (mode == ModePrep && !hold && prep_cycles != PrepWidth'(PrepLimit))
         prep_cycles <= prep_cycles + 1'b1;
 
-      // batch bits show a cycle after the forming, and the late bits are registered there
-      late_batch <= !batch_form && !batch_drop && batch_any && (late_batch || batch_late);
+      // Batch bits show a cycle after the forming, and the late bits are registered there. A batch
+      // that U took to Read is kept from the wm_high cut as a late one is, because its read is
+      // urgent below LateAge when age_cap is programmed low. The flag follows the first Read
+      // cycle, in which switch_ok cannot hold yet.
+      if (mode_exit == ExitU && mode == ModeRead && !batch_drop) late_batch <= 1'b1;
+      else late_batch <= !batch_form && !batch_drop && batch_any && (late_batch || batch_late);
 
       // the LateGap wait starts where a W5 phase returns to Write
       if (batch_form) batch_by_late <= exit_next == ExitW5;

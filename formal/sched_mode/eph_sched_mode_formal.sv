@@ -38,6 +38,9 @@ module eph_sched_mode_formal
     input logic [2:0] batch_min
 );
 
+  // LateGap shortened to keep the proof small, still longer than the idle limit
+  localparam int FormalGap = 20;
+
   localparam eph_cfg_t Small = '{
       num_streams: 3,
       fifo_depth: 4,
@@ -84,7 +87,8 @@ module eph_sched_mode_formal
   logic scrub_phase;
 
   eph_sched_mode #(
-      .CFG(Small)
+      .CFG(Small),
+      .GapCycles(FormalGap)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -225,7 +229,7 @@ module eph_sched_mode_formal
 
   // the return to Write that ends a W5 phase, whose first Read cycle shows ExitW5
   assign w5_end = batch_drop && (w5_phase || mode_exit == ExitW5);
-  assign late_gap_ok = late_gap >= 9'(LateGap);
+  assign late_gap_ok = late_gap >= 9'(FormalGap);
 
   always_ff @(posedge clk) begin
     if (in_reset) begin
@@ -248,7 +252,7 @@ module eph_sched_mode_formal
       prep_over_prev <= 1'b0;
       late_batch <= 1'b0;
       w5_phase <= 1'b0;
-      late_gap <= 9'(LateGap);
+      late_gap <= 9'(FormalGap);
       w5_seen <= 1'b0;
       since_w5 <= '1;
       late_return_prev <= 1'b0;
@@ -288,8 +292,9 @@ module eph_sched_mode_formal
       if (mode != ModePrep) prep_age <= '0;
       else if (!hold && prep_age != '1) prep_age <= prep_age + 1'b1;
       prep_over_prev <= mode == ModePrep && prep_age >= 7'(PrepLimit) && !held;
-      // a batch holding a late read, and the LateGap wait after a W5 phase
-      late_batch <= !batch_form && !batch_drop && batch_any && (late_batch || batch_late);
+      // a batch holding a late read or taken to Read by U, and the LateGap wait after a W5 phase
+      if (mode_exit == ExitU && mode == ModeRead && !batch_drop) late_batch <= 1'b1;
+      else late_batch <= !batch_form && !batch_drop && batch_any && (late_batch || batch_late);
       if (mode_exit == ExitW5) w5_phase <= 1'b1;
       else if (mode == ModeWrite) w5_phase <= 1'b0;
       if (w5_end) late_gap <= '0;
@@ -345,7 +350,7 @@ module eph_sched_mode_formal
       // late-read bound: W5, or P2 on a late batch
       assert (late_wait <= 7'(ModeIdleCycles + 1));
       if (mode_exit == ExitW5) assert (late_gap_ok);
-      if (mode_exit == ExitW5 && w5_seen) assert (since_w5 >= 9'(LateGap));
+      if (mode_exit == ExitW5 && w5_seen) assert (since_w5 >= 9'(FormalGap));
       // a late batch returns to Write on pressure, urgency or empty
       if (late_return_prev)
         assert (mode_exit == ExitU ||
