@@ -40,16 +40,11 @@ Failing tests and missed targets
        testbench on the RTL before the register read change had two (cycles
        4,323 and 19,671). The change moves the results of the test's
        register polls by a cycle, which shifts the run. Seeds 2 to 4 gave
-       exactly two each, so the case is marginal at this length. The test
-       is listed in ``dv/tests/known_failing.txt``.
-   * - urgent_read_batch
-     - The test sets ``age_cap`` to 400 and expects the batch that U forms
-       for the urgent read to issue with no WR between its first and last
-       RD. R3 is no longer held off after U, and the write queue term of
-       capture critical stays off only for a batch read that has waited
-       LateAge (866) cycles. A read urgent at 400 is not late, so R3 cuts
-       the batch when the write queue reaches ``wm_high`` (5 WR between
-       the RDs on seed 1). The test is listed in
+       exactly two each, so the case is marginal at this length. With the
+       late-read rules, which hold a REFsb below the limit off while a read
+       nears LateAge, seed 1 again met one such REFsb in 24,000 cycles
+       (cycle 19,672), with no loss and a latency maximum of 634 cycles. The
+       test's length was left as it is, and it is listed in
        ``dv/tests/known_failing.txt``.
    * - register and interrupt timing
      - apb_read_timing, irq_set_timing and ecc_irq_timing fail on both
