@@ -33,27 +33,6 @@ Failing tests and missed targets
        mutant run ended last, after 24.3 minutes, and its longest task was
        the two proofs of row 71, each over the batch unit's 1,958
        partitions.
-   * - ECC review tests
-     - ecc_scrub_host_bank runs the zero-loss load with the scrub at its
-       reset interval and wait over 64 lines of bank index 2 in row 3000,
-       each with one correctable codeword, which no host read addresses.
-       Three reads took 1,038 to 1,052 cycles against the 1,024-cycle
-       bound. Two of them, accepted at cycles 31,096 and 31,112, had Read
-       terms of 663 and 690 cycles, 633 of them with the mode in Write
-       (batch bits through write phases, below), and the third waited 805
-       cycles on return order behind them. This has not been analysed, and
-       the design review's budget of 956 cycles for that case (E3) does not
-       hold. ecc_zero_loss, the target's test, is within the bound on seeds
-       1 to 10. The assertion ``eph_sched_one_writeback`` also failed in
-       that test and in ecc_scrub_host_bank_dense, because it counted the
-       write-back mark of freed write queue entries, which keep it until
-       the entry is taken again. Every reader of the mark masks it with the
-       entry's pending or occupied bit, so the assertion now counts pending
-       entries only, and ecc_scrub_host_bank_dense passes. After the
-       register read change below, seed 1 of ecc_scrub_host_bank passed
-       with its slowest read at 734 cycles, so the miss depends on how the
-       load falls against the scrub. It stays in
-       ``dv/tests/known_failing.txt`` until the miss is analysed.
    * - update_on_capture_refresh
      - The test needs at least two PHY updates requested while a REFsb of
        capture's bank index runs, one every 5,000 cycles at most. On seed 1
@@ -61,8 +40,12 @@ Failing tests and missed targets
        testbench on the RTL before the register read change had two (cycles
        4,323 and 19,671). The change moves the results of the test's
        register polls by a cycle, which shifts the run. Seeds 2 to 4 gave
-       exactly two each, so the case is marginal at this length. The test
-       is listed in ``dv/tests/known_failing.txt``.
+       exactly two each, so the case is marginal at this length. With the
+       late-read rules, which hold a REFsb below the limit off while a read
+       nears LateAge, seed 1 again met one such REFsb in 24,000 cycles
+       (cycle 19,672), with no loss and a latency maximum of 634 cycles. The
+       test's length was left as it is, and it is listed in
+       ``dv/tests/known_failing.txt``.
 
 Weaknesses found
 ----------------
@@ -112,28 +95,38 @@ Weaknesses found
        budget for one). The second was requested before the read was due
        and before it was in a batch, which the refresh rules allow.
    * - cases outside the host read bound
-     - The latency budget of the architecture document is built on the
-       slowest measured drain (0.144 burst a cycle) and covers its listed
-       cases up to 1,021 cycles. Three cases are outside it. A read cut by
-       FIFO pressure as the third read of a chain in a bank that capture
-       holds open reaches about 1,038 cycles; it needs FIFO pressure in an
-       admitted phase, which the zero-loss load does not give. A read left
-       out of a batch by the chain limit just after an update waits a further
-       phase and its drain. The budget assumes no urgent refresh of the
-       read's own index, yet ``REF_MAX_POSTPONE`` reaches the
-       ``refresh_limit`` of 4 on every zero_loss seed, because REFsb below
-       the limit is kept off due and batch reads and off read phases.
-       No test makes the first two cases.
-   * - batch bits through write phases
-     - R2 and R3 return to Write without dropping the batch, so a read that
-       R3 leaves behind keeps its batch bit, owning nothing while the mode is
-       Write, until the next batch forms. The Read term of zero_loss counts
-       those cycles: the slowest read of seed 1 (860 cycles) spent 598 of its
-       635 Read cycles with the mode in Write, and one of seed 2 spent 440.
-       Every read stayed within the limit, but for such a read the budget's
-       wait and Read rows cannot be compared with the measured terms one by
-       one. Prep also measured 65 cycles against its budget row of 64, which
-       was not analysed.
+     - A read that is eligible when it has waited ``LateAge`` (866) cycles
+       is served within 1,024 cycles, by W5 from Write or by P2 when it is
+       already in a batch. Outside that bound are a read left out of every
+       batch by the chain limit (three older reads to other rows of its
+       bank), a hold or an urgent write that switches the mode to Write
+       after the read has waited 802 cycles, FIFO pressure then, and a
+       refresh of the read's index at the limit. ``REF_MAX_POSTPONE`` reaches the ``refresh_limit`` of 4 on
+       every zero_loss seed, because REFsb below the limit is kept off due
+       and batch reads and off read phases, so urgent refreshes are common.
+       No test makes the chain-limit case after an update.
+   * - U batch with ``age_cap`` below LateAge
+     - A batch formed by U is kept whole against a full write queue only
+       through late_batch, which assumes that an urgent read has waited
+       LateAge cycles. That holds for the reset ``age_cap`` of 1,000. With
+       ``age_cap`` below 866, R3 can cut the urgent read's batch, and its
+       cut reads wait for the next read phase.
+   * - W5 or R3 cut, then capture's REFsb at the limit
+     - A W5 phase, or a phase cut by R3, followed by an urgent REFsb of
+       capture's bank index at ``refresh_limit`` stalls the merger past its
+       156-cycle margin. The REFsb alone stops capture for 46 bursts, so the
+       pair fits only from a backlog of 70 bursts or less. A W5 phase starts
+       from 72 and ends at 108 (132 cycles of stall, 137 on the ECC build).
+       With the REFsb requested k cycles after the switch the backlog
+       reaches 126 bursts and the stall 186 + k cycles. Pressure now always
+       ends the phase by R3, which saves about 25 cycles of stop and is not
+       enough. ``refresh_limit`` is reached on every zero_loss seed, so the
+       sequence can occur under the zero-loss load. The loss budget does
+       not cover it. A fix would have to be in the refresh unit, which
+       would take capture's REFsb before the limit when a W5 is near.
+   * - Prep over its row
+     - zero_loss measured a Prep term of 65 cycles against its budget row
+       of 64, which was not analysed.
    * - capture's own REFsb taken early
      - The REFsb of capture's index is taken before the limit only in a
        phase whose room covers its 46 bursts, or while no read waits with
@@ -265,9 +258,10 @@ Weaknesses found
        That test runs no capture, so it does not show whether capture
        writes keep their inserts during such a hold.
    * - ECC zero-loss margin and upsets
-     - ecc_zero_loss keeps every read within 1,024 cycles on seeds 1 to 10,
-       with a maximum of 982 on seed 1 and 924 on seed 10, against 860 on
-       the 32-bit build. Its upsets are transient inversions on the way out
+     - ecc_zero_loss keeps every read within 1,024 cycles on seeds 1 to 10.
+       With W5 the maxima were 905, 798, 862, 864, 811, 906, 734, 696, 768
+       and 924 cycles, against 982 on seed 1 before it and 860 on the
+       32-bit build. Its upsets are transient inversions on the way out
        of the device, so the scrub finds none of them in DRAM.
        ecc_zero_loss_stored stores single-bit flips in buffer lines ahead
        of the scrub under the same load, and the scrub corrected and wrote
@@ -275,8 +269,8 @@ Weaknesses found
    * - ECC cases without a test
      - The review cases E3, E4, E10, E12 and E14 have tests
        (``dv/tests/ecc/review_cases.svh``). ecc_scrub_capture_index (E4),
-       ecc_power_bounds (E14) and ecc_rmw_capture_scrub (E12) passed. The
-       tests of E3 and E10 fail (Failing tests above).
+       ecc_power_bounds (E14), ecc_rmw_capture_scrub (E12) and, since W5,
+       ecc_scrub_host_bank (E3) and ecc_log_order (E10) passed.
        scrub_drop_capture makes its case only when a record becomes a
        capture write within about 12 cycles of the scrub read, and counts
        the rounds in which it did. The drop tests start the competing write

@@ -3,6 +3,8 @@ module eph_sched_mode
   import eph_sched_pkg::*;
 #(
     parameter eph_cfg_t CFG = EphCfgDefault,
+    // the mode proof runs with a shorter gap
+    parameter int GapCycles = LateGap,
     localparam int WqCountWidth = $clog2(CFG.wq_depth) + 1,
     localparam int RqCountWidth = $clog2(CFG.rq_depth) + 1
 ) (
@@ -36,6 +38,8 @@ module eph_sched_mode
 
     // admission
     input logic read_cut,
+    input logic read_late,
+    input logic batch_late,
     input logic [RqCountWidth-1:0] eligible_count,
     input logic [RqCountWidth-1:0] read_fit,
     input logic [RqCountWidth-1:0] update_fit,
@@ -63,6 +67,7 @@ module eph_sched_mode
 
   localparam int IdleWidth = $clog2(ModeIdleCycles + 1);
   localparam int PrepWidth = $clog2(PrepLimit + 1);
+  localparam int GapWidth = $clog2(GapCycles + 1);
 
   logic [IdleWidth-1:0] idle_cycles;
   logic [PrepWidth-1:0] prep_cycles;
@@ -88,7 +93,10 @@ module eph_sched_mode
   update_state_e update_state;
   logic urgent_other;
   logic urgent_held;
-  logic urgent_batch;
+  logic late_batch;
+  logic batch_by_late;
+  logic [GapWidth-1:0] late_gap_count;
+  logic late_gap_ok;
   eph_mode_e mode_next;
   eph_mode_exit_e exit_next;
 
@@ -106,7 +114,9 @@ module eph_sched_mode
   assign batch_min = (policy.batch_min == '0) ? 6'd1 : policy.batch_min;
   assign admit = (read_fit >= RqCountWidth'(batch_min)) && !capture_pressure && !headroom_low &&
       !ref_due_hold;
-  assign capture_critical = (write_count >= WqCountWidth'(policy.wm_high)) || capture_pressure;
+  // A batch that holds a late read is not cut for a full write queue, only for FIFO pressure.
+  assign capture_critical = capture_pressure ||
+      ((write_count >= WqCountWidth'(policy.wm_high)) && !late_batch);
   assign host_due = host_any && eligible_count != '0 &&
       (read_due || (read_count >= RqCountWidth'(policy.batch_count)) || read_cut);
   assign phase_due = (host_due || scrub_wanted) && !update_prepare && admit;
@@ -121,6 +131,8 @@ module eph_sched_mode
   assign urgent_other = owner_valid && owner_hit && (owner_read == mode_write);
   assign urgent_held = owner_valid && owner_hit && (owner_read != mode_write);
 
+  assign late_gap_ok = late_gap_count == GapWidth'(GapCycles);
+
   always_comb begin
     exit_next = ExitNone;
     if (!hold && !urgent_held) begin
@@ -132,12 +144,14 @@ module eph_sched_mode
                    idle_cycles >= IdleWidth'(ModeIdleCycles))
             exit_next = ExitW4;
           else if (switch_ok && urgent_other) exit_next = ExitU;
+          else if (switch_ok && read_late && !capture_pressure && !update_done && late_gap_ok)
+            exit_next = ExitW5;
         end
         ModePrep: begin
           // The rows of batch reads in capture's own banks open only in Read, so the switch
           // does not wait for a batch read to be a ready hit.
           if (switch_ok && batch_any &&
-              (batch_all_hit || prep_cycles >= PrepWidth'(PrepLimit) || !write_any))
+              (batch_all_hit || prep_cycles >= PrepWidth'(PrepLimit) || !write_any || late_batch))
             exit_next = ExitP2;
           else if (capture_critical || (!batch_any && prep_cycles >= PrepWidth'(PrepLimit)))
             exit_next = ExitP3;
@@ -145,7 +159,7 @@ module eph_sched_mode
         end
         ModeRead: begin
           if (switch_ok && write_hit && !batch_any) exit_next = ExitR2;
-          else if (switch_ok && write_hit && capture_critical && !urgent_batch) exit_next = ExitR3;
+          else if (switch_ok && write_hit && capture_critical) exit_next = ExitR3;
           else if (switch_ok && write_hit && !read_any) exit_next = ExitR4;
           else if (switch_ok && urgent_other) exit_next = ExitU;
         end
@@ -157,7 +171,7 @@ module eph_sched_mode
   always_comb begin
     unique case (exit_next)
       ExitP1: mode_next = ModePrep;
-      ExitW3, ExitW4, ExitP2: mode_next = ModeRead;
+      ExitW3, ExitW4, ExitW5, ExitP2: mode_next = ModeRead;
       ExitP3, ExitR2, ExitR3, ExitR4: mode_next = ModeWrite;
       ExitU: mode_next = (mode == ModeRead) ? ModeWrite : ModeRead;
       default: mode_next = mode;
@@ -167,10 +181,10 @@ module eph_sched_mode
   // P1 and P3 keep the column mode
   assign column_switch = mode_write != (mode_next != ModeRead);
 
-  // batch bits follow on the same edge as the mode
-  assign batch_form = (exit_next inside {ExitP1, ExitW3, ExitW4}) ||
+  // batch bits follow on the same edge as the mode, and every return to Write drops them
+  assign batch_form = (exit_next inside {ExitP1, ExitW3, ExitW4, ExitW5}) ||
       (exit_next == ExitU && mode != ModeRead && mode != ModePrep);
-  assign batch_drop = (exit_next == ExitP3) || (exit_next == ExitU && mode == ModeRead);
+  assign batch_drop = mode != ModeWrite && mode_next == ModeWrite;
   assign batch_size = (exit_next == ExitP1 && !update_due) ? read_fit : '1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,7 +194,9 @@ module eph_sched_mode
       mode_exit <= ExitNone;
       idle_cycles <= '0;
       prep_cycles <= '0;
-      urgent_batch <= 1'b0;
+      late_batch <= 1'b0;
+      batch_by_late <= 1'b0;
+      late_gap_count <= GapWidth'(GapCycles);
       read_phase_start <= 1'b0;
     end else begin
       mode <= mode_next;
@@ -202,9 +218,19 @@ module eph_sched_mode
       else if (mode == ModePrep && !hold && prep_cycles != PrepWidth'(PrepLimit))
         prep_cycles <= prep_cycles + 1'b1;
 
-      // a read at age_cap is served with its whole batch
-      if (exit_next == ExitU && mode_next == ModeRead) urgent_batch <= 1'b1;
-      else if (mode_next != ModeRead || !batch_any) urgent_batch <= 1'b0;
+      // Batch bits show a cycle after the forming, and the late bits are registered there. A batch
+      // that U took to Read is kept from the wm_high cut as a late one is, because its read is
+      // urgent below LateAge when age_cap is programmed low. The flag follows the first Read
+      // cycle, in which switch_ok cannot hold yet.
+      if (mode_exit == ExitU && mode == ModeRead && !batch_drop) late_batch <= 1'b1;
+      else late_batch <= !batch_form && !batch_drop && batch_any && (late_batch || batch_late);
+
+      // the LateGap wait starts where a W5 phase returns to Write
+      if (batch_form) batch_by_late <= exit_next == ExitW5;
+      else if (batch_drop) batch_by_late <= 1'b0;
+
+      if (batch_drop && batch_by_late) late_gap_count <= '0;
+      else if (!late_gap_ok) late_gap_count <= late_gap_count + 1'b1;
     end
   end
 
@@ -291,13 +317,42 @@ module eph_sched_mode
   // capture bound: critical capture ends a read phase once a write is a ready hit
   eph_mode_capture_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      mode == ModeRead && capture_critical && write_hit && switch_ok && !urgent_batch && !hold &&
-      !urgent_held |=> mode == ModeWrite);
+      mode == ModeRead && capture_critical && write_hit && switch_ok && !hold && !urgent_held |=>
+      mode == ModeWrite);
 
   // urgent bound: an urgent ready hit of the other mode ends a phase free to switch
   eph_mode_urgent_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       urgent_other && switch_ok && !hold |-> exit_next != ExitNone);
+
+  // late-read bound: a late read ends a write phase free to switch, once LateGap has passed
+  eph_mode_late_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      mode == ModeWrite && read_late && switch_ok && !hold && !urgent_held && !capture_pressure &&
+      !update_done && late_gap_ok |=> mode == ModeRead || mode == ModePrep);
+
+  eph_mode_late_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      batch_drop && batch_by_late |=> !late_gap_ok);
+
+  eph_mode_late_only :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      exit_next == ExitW5 |-> read_late && !capture_pressure && late_gap_ok);
+
+  // a batch with a late read returns to Write only on pressure, urgency or once it is served
+  eph_mode_late_batch_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      late_batch && mode_next == ModeWrite && mode != ModeWrite |->
+      exit_next == ExitU || (exit_next inside {ExitP3, ExitR3} && capture_pressure) ||
+      (exit_next inside {ExitP3, ExitR2, ExitR4} && !batch_any));
+
+  eph_mode_late_batch_prep :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      mode == ModePrep && late_batch && batch_any && switch_ok && !hold && !urgent_held |=>
+      mode == ModeRead);
+
+  eph_mode_late_batch_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mode == ModeWrite |-> !late_batch);
 
   // one read phase for each update
   eph_mode_update_one_phase :

@@ -25,6 +25,18 @@ package eph_sched_pkg;
   // cycles a batch may spend opening its rows before the read phase starts
   localparam int PrepLimit = 64;
 
+  // Age at which a waiting host read takes the mode to Read without admission (W5): the
+  // 1,024-cycle read limit less RD to data 26, scrub RD and ACT 6, Read 101, the switch 17 and
+  // the insert and summary stages 8.
+  localparam int LateAge = 866;
+
+  // W5 spacing: a W5 phase costs capture up to 36 bursts, drained at 0.144 a cycle
+  localparam int LateGap = 250;
+
+  // Lead over LateAge at which non-urgent REFsb stop, so that no ACT hold of one is left when
+  // W5 fires: request 1, last WR 2, last PRE 34 and the hold after it 25, rounded up.
+  localparam int LateLead = 64;
+
   // Read phase admission. A phase of n reads stops capture writes for 20 + 2n cycles, or for
   // the floor of its deepest chain, and capture adds one burst every 3 cycles meanwhile.
   localparam int StopBase = 20;
@@ -74,7 +86,8 @@ package eph_sched_pkg;
     ExitR2 = 4'd6,
     ExitR3 = 4'd7,
     ExitR4 = 4'd8,
-    ExitU = 4'd9
+    ExitU = 4'd9,
+    ExitW5 = 4'd10
   } eph_mode_exit_e;
 
   // a column command on its way to the DFI
