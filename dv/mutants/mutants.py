@@ -658,6 +658,10 @@ def run(build, only, timeout, jobs, parallel, units, separate):
         def submit(action, *arguments, tag):
             pending[pool.submit(action, *arguments)] = tag
 
+        # the builds and proofs go first, since the pool starts its work in order and they take longest
+        benches = {testbench(row["test"]) for row in shared}
+        for bench in sorted(benches, key=lambda bench: (bench.startswith("unit:"), bench)):
+            submit(build_carrying, carry, bench, jobs, 3 * timeout, tag=("built", bench))
         # a proof's reference takes the row's settings, once for each distinct text of them
         first = {}
         own_key = {}
@@ -665,30 +669,10 @@ def run(build, only, timeout, jobs, parallel, units, separate):
             text = proof_settings(row["id"]) if row["test"].startswith("eqy:") else ""
             number = first.setdefault((row["test"], text), row["id"])
             own_key[row["id"]] = f"{row['test']}+{number}" if text else row["test"]
-
-        def submit_reference(test, text, number):
+        for (test, text), number in sorted(first.items()):
             key = f"{test}+{number}" if text else test
             submit(run_copy, "reference-" + re.sub(r"\W", "-", key), None, test, build, share(test), timeout,
                    revision, number if text else None, tag=("own reference", key))
-
-        # The pool starts its work in the order given. The references of rows in copies of their own
-        # go first when they build a testbench, because each builds on one compile job and its rows
-        # then build again. The carrying copy's top-level builds follow, then the proofs and the unit
-        # testbenches.
-        references = sorted(first.items())
-        benches = sorted({testbench(row["test"]) for row in shared})
-        for (test, text), number in references:
-            if not test.startswith("eqy:"):
-                submit_reference(test, text, number)
-        for bench in benches:
-            if not bench.startswith("unit:"):
-                submit(build_carrying, carry, bench, jobs, 3 * timeout, tag=("built", bench))
-        for (test, text), number in references:
-            if test.startswith("eqy:"):
-                submit_reference(test, text, number)
-        for bench in benches:
-            if bench.startswith("unit:"):
-                submit(build_carrying, carry, bench, jobs, 3 * timeout, tag=("built", bench))
         for row in shared:
             submit(row_elaborates, row, base, os.path.join(build, "elaborate", row["id"]), located[row["id"]],
                    tag=("elaborated", row))
