@@ -27,12 +27,16 @@ Failing tests and missed targets
      - ``make check`` builds the top-level testbench twice, and the mutant
        run builds a third copy of it for each build and the unit
        testbenches again. On a clean clone with an empty HOME, at the
-       default eight jobs on an 8-core machine that another job shared for
-       the first five minutes, ``.ci/run``
-       passed in 31 minutes 3 seconds, against the half-hour aim. The
-       mutant run ended last, after 24.3 minutes, and its longest task was
-       the two proofs of row 71, each over the batch unit's 1,958
-       partitions.
+       default eight jobs on an 8-core machine, ``.ci/run`` passed in
+       31 minutes 3 seconds on the previous revision, against the half-hour
+       aim. The last run on this revision took 41 minutes 17 seconds while
+       layouts, equivalence checks and long simulations shared the machine,
+       and it failed in the mutant step: three rows whose own-copy
+       references were started ahead of the carrying builds found their
+       reference builds missing generated files. The start order was put
+       back, and ``make mutants`` alone on a clean clone then ran all 62
+       rows in 19 minutes 48 seconds with none left unrun. Rows 65 and 71 are now proved with one partition per
+       vector, which took row 71's proof from 921 s to 64 s when run alone.
    * - update_on_capture_refresh
      - The test needs at least two PHY updates requested while a REFsb of
        capture's bank index runs, one every 5,000 cycles at most. On seed 1
@@ -105,12 +109,6 @@ Weaknesses found
        every zero_loss seed, because REFsb below the limit is kept off due
        and batch reads and off read phases, so urgent refreshes are common.
        No test makes the chain-limit case after an update.
-   * - U batch with ``age_cap`` below LateAge
-     - A batch formed by U is kept whole against a full write queue only
-       through late_batch, which assumes that an urgent read has waited
-       LateAge cycles. That holds for the reset ``age_cap`` of 1,000. With
-       ``age_cap`` below 866, R3 can cut the urgent read's batch, and its
-       cut reads wait for the next read phase.
    * - W5 or R3 cut, then capture's REFsb at the limit
      - A W5 phase, or a phase cut by R3, followed by an urgent REFsb of
        capture's bank index at ``refresh_limit`` stalls the merger past its
@@ -259,9 +257,10 @@ Weaknesses found
        writes keep their inserts during such a hold.
    * - ECC zero-loss margin and upsets
      - ecc_zero_loss keeps every read within 1,024 cycles on seeds 1 to 10.
-       With W5 the maxima were 905, 798, 862, 864, 811, 906, 734, 696, 768
-       and 924 cycles, against 982 on seed 1 before it and 860 on the
-       32-bit build. Its upsets are transient inversions on the way out
+       On the final RTL the maxima were 933 cycles on seed 1 (``make
+       test-ecc``) and 694, 716, 780, 865, 778, 932, 813, 845 and 826 cycles
+       on seeds 2 to 10 (``make test-long-ecc``), against 925 on seed 1 of
+       the 32-bit build. Its upsets are transient inversions on the way out
        of the device, so the scrub finds none of them in DRAM.
        ecc_zero_loss_stored stores single-bit flips in buffer lines ahead
        of the scrub under the same load, and the scrub corrected and wrote
@@ -297,11 +296,11 @@ Weaknesses found
        register tests take the ECC build's register offsets as unmapped.
        None of them runs on the ECC build.
    * - timing margins of the ECC build
-     - ``make synth ECC=1`` meets the clock by 5 ps on the whole design
-       (33 ps before the last changes), on a path from the read queue's
-       ``ent_addr`` to the scheduler's write-ready ``owner_hit``. The ECC
-       data path's layout holds at the fast corner by 6.6 ps, below the
-       10 ps margin that hold repair aims at.
+     - ``make synth ECC=1`` meets the clock by 27 ps on the whole design,
+       on a path from the read queue's ``ent_addr`` to the scheduler's read
+       ready stage. The ECC data path's layout holds at the fast corner by
+       6.6 ps, and the ECC scheduler's at the slow corner by 7.8 ps, below
+       the 10 ps margin that hold repair aims at.
    * - file length
      - ``eph_regs``, ``eph_read_data_path`` and ``eph_write_queue`` have
        grown to about 660, 640 and 610 lines, past the split at about 600.
@@ -343,7 +342,7 @@ Checks not run in CI
        the timing engine with all 32 banks, where ``make formal`` proves it
        with two bank groups of two banks.
    * - zero_loss on seeds 2 to 10
-     - ``make test-long``, about four minutes a seed.
+     - ``make test-long``, about two minutes a seed on an idle machine.
    * - ecc_zero_loss on seeds 2 to 10, ecc_zero_loss_stored
      - ``make test-long-ecc`` runs ``dv/tests/ecc_long_tests.txt``, 6 to
        15 minutes a run.
@@ -351,24 +350,17 @@ Checks not run in CI
      - Release targets (``make test-4state``, ``make gate``, ``make pnr``,
        ``make equiv``, ``make synth``), run by hand, each on one build at a
        time (``ECC=1`` for the ECC build). On the final RTL ``make synth``
-       ran on both builds, and every unit and both whole builds meet the
-       clock, the whole ECC build with 5 ps to spare. ``make pnr`` laid out
-       again every unit whose RTL changed after its last layout (the
-       scheduler, data path, registers and power unit of the 32-bit build,
-       and the data path, registers, power unit and fill of the ECC build),
-       and ``eph_ingress``, ``eph_merger``, ``eph_refresh`` and
-       ``eph_init_seq`` of both builds. Every layout routed with no DRC
+       ran on both builds, and both whole builds meet the clock (24 ps to
+       spare on the 32-bit build, 27 ps on the ECC build). ``make pnr`` laid
+       out again the four units whose RTL changed in this revision
+       (``eph_regs``, ``eph_write_queue``, ``eph_scheduler`` and
+       ``eph_refresh``) on both builds. Every one routed with no DRC
        violation and no unrouted net and met setup and hold at both
        corners, and ``equiv-routed`` proved each routed netlist equal to its
-       RTL. The write queue of both builds and the ECC build's scheduler
-       had been laid out on this RTL already. The trace buffer, AXI port,
-       read queue and scrub unit were not laid out again, because their RTL
-       has not changed since their layouts and their netlists have the same
-       cells and slack as then. ``make equiv`` proved every unit of both
-       builds equal to its RTL, and ``eph_dmc`` of both builds equal once it
-       ran without a memory budget (two runs limited to 6 GB had ended with
-       no answer). ``make gate`` passed on
-       both builds, scrub_correct and fill_zero of the ECC build among its
-       tests, and ``make test-4state`` passed its sixteen tests, which run on
-       the 32-bit build only. The gate-level reset check and the tests on
-       the netlist run in the four-state simulator.
+       RTL. The other units' RTL has not changed since their layouts of the
+       previous revision, which are listed in ``tools/README.rst``. ``make
+       equiv`` proved these four units and ``eph_dmc`` equal to their RTL on
+       both builds. ``make gate`` passed on both builds, and ``make
+       test-4state`` passed its sixteen tests, which run on the 32-bit build
+       only. The gate-level reset check and the tests on the netlist run in
+       the four-state simulator.

@@ -38,7 +38,8 @@ a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
   against the room capture has for them (the phase's cost in bursts against the write queue's free
   entries and the fullest stream FIFO's headroom), takes the oldest reads first, never fewer than a
   programmed minimum, and gives each bank one owner (the oldest urgent request of both queues, or
-  the read batch). A timing engine places each command in the earliest legal DRAM clock of the four.
+  the read batch). A read that has waited 866 cycles takes the bus to Read without waiting for
+  room, so that it still gets its data within the host read limit. A timing engine places each command in the earliest legal DRAM clock of the four.
 - PHY updates are granted within a limit stated as the sum of three terms: the write queue drains
   toward its low watermark, the update's one read phase runs, and the bus is quiesced.
 - REFab and REFsb (fine-granularity mode) in rounds, steered away from capture's bank indices and
@@ -100,28 +101,30 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Lossless capture at 2/3 record per cycle for 200,000 cycles with host reads, refresh and PHY updates | zero loss, exact order | no loss, order exact on seeds 1 to 10 | `make test` (seed 1), `make test-long` (seeds 2 to 10) |
-| Host read latency under the zero-loss load, 200,000 cycles | at most 1,024 cycles, histogram printed | maxima 860 (seed 1), 837, 804, 807, 821, 806, 791, 698, 796 and 806 cycles | `make test`, `make test-long` |
-| The same load for 20,000 cycles, seeds 1 to 5 | zero loss, reads within 1,024 cycles | no loss; latency maxima 619, 554, 651, 561 and 589 cycles | `make test` |
-| PHY update requested during the REFsb of capture's index, skew 512, reads waiting | no loss, reads within 1,024 cycles | no loss, 681 cycles (update_on_capture_refresh) | `make test` |
-| Directed read-service cases (a REFsb meeting a read or a batch, a near-full write queue, updates after a full phase and in Prep, a phase cut by capture pressure) | no loss, reads within 1,024 cycles | all pass, 397 to 885 cycles | `make test` |
+| Host read latency under the zero-loss load, 200,000 cycles | at most 1,024 cycles, histogram printed | maxima 925 (seed 1), 762, 871, 764, 844, 859, 788, 863, 733 and 773 cycles | `make test`, `make test-long` |
+| The same load for 20,000 cycles, seeds 1 to 5 | zero loss, reads within 1,024 cycles | no loss; latency maxima 576, 540, 527, 677 and 550 cycles | `make test` |
+| PHY update requested during the REFsb of capture's index, skew 512, reads waiting | no loss, reads within 1,024 cycles | no loss, 634 cycles, but only one update met such a REFsb in the run where the test needs two, so update_on_capture_refresh fails (listed in `doc/known_issues.rst`) | `make test` |
+| Directed read-service cases (a REFsb meeting a read or a batch, a near-full write queue, updates after a full phase and in Prep, a phase cut by capture pressure, an urgent read's batch) | no loss, reads within 1,024 cycles | all pass, at most 844 cycles (update_in_batch) | `make test` |
 | Data-bus utilization on capture alone, 100,000 DRAM clocks, refresh included | at least 85% | 100.0% (utilization) | `make test` |
-| ECC build: the zero-loss load for 200,000 cycles with scrubbing at its reset interval and one upset in 1% of RDs | zero loss, exact order, reads within 1,024 cycles | no loss, order exact, latency maximum 982 cycles, 124 upsets all corrected (ecc_zero_loss, seed 1); no loss and order exact on seeds 2 to 10 with maxima 798, 862, 864, 811, 906, 734, 696, 768 and 924 cycles | `make test-ecc` (seed 1), `make test-long-ecc` (seeds 2 to 10) |
+| ECC build: the zero-loss load for 200,000 cycles with scrubbing at its reset interval and one upset in 1% of RDs | zero loss, exact order, reads within 1,024 cycles | no loss, order exact, latency maximum 933 cycles, 136 upsets all corrected (ecc_zero_loss, seed 1); no loss and order exact on seeds 2 to 10 with maxima 694, 716, 780, 865, 778, 932, 813, 845 and 826 cycles | `make test-ecc` (seed 1), `make test-long-ecc` (seeds 2 to 10) |
 | ECC build: utilization, hit and conflict | at least 85%; 40 and 118 DRAM clocks | 100.0% (utilization); hit_conflict_latency passes | `make test-ecc` |
+| ECC build: the zero-loss load with the scrub over 64 lines of one bank index, each with a correctable codeword | reads within 1,024 cycles, no loss | no loss, maxima 734 cycles (ecc_scrub_host_bank) and 990 cycles (ecc_scrub_host_bank_dense) | `make test-ecc` |
 | Isolated read hit, RD slot to first read enable | 40 DRAM clocks | 40 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Worked example of the reference documents | RD A, RD C, then B with D's ACT first | as required (worked_example, scheduler testbench) | `make test` |
-| Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met by the layout estimate, 42 ps to spare with 282,164 cells (32-bit build), 5 ps with 327,313 cells (ECC build) | `make synth`, `make synth ECC=1` |
-| Each changed unit laid out alone, slow and fast corners, both builds | no negative slack, no router DRC, all nets routed | every unit of both builds has a layout of the final RTL, or of RTL unchanged since (trace buffer, AXI port, read queue, scrub unit), with 0 DRC and 0 unrouted nets: worst setup +15.7 ps (`eph_scheduler`, ECC build, slow corner), worst hold +6.6 ps (`eph_data_path`, ECC build, fast corner), every unit's figures in `tools/README.rst` | `make pnr`, `make pnr ECC=1` |
+| Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met by the layout estimate, 24 ps to spare with 284,642 cells (32-bit build), 27 ps with 329,224 cells (ECC build) | `make synth`, `make synth ECC=1` |
+| Each changed unit laid out alone, slow and fast corners, both builds | no negative slack, no router DRC, all nets routed | every unit of both builds has a layout of the final RTL, or of RTL unchanged since its layout, with 0 DRC and 0 unrouted nets; the four units changed in this revision (registers, write queue, scheduler, refresh) were laid out again with worst setup +23.0 ps (`eph_scheduler`, 32-bit build, slow corner) and worst hold +7.8 ps (`eph_scheduler`, ECC build, slow corner); the worst hold of all units is +6.6 ps (`eph_data_path`, ECC build, fast corner); every unit's figures in `tools/README.rst` | `make pnr`, `make pnr ECC=1` |
 | Routed unit netlists against the RTL | equal | all equal on both builds | `make pnr` (`equiv-routed`) |
-| Synthesized netlists against the RTL | equal | every unit and `eph_dmc` of both builds equal on the final RTL | `make equiv`, `make equiv ECC=1` |
+| Synthesized netlists against the RTL | equal | the four changed units and `eph_dmc` of both builds equal on the final RTL; every other unit equal on its unchanged RTL | `make equiv`, `make equiv ECC=1` |
 | Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | 32-bit: reset check and register_smoke, worked_example, full_capture pass. ECC build: reset check and register_smoke, full_capture, ecc_host_corrected, scrub_correct, fill_zero pass | `make gate`, `make gate ECC=1` |
 | Power-down and self-refresh exit, host read from AR to first data | 55 and 238 cycles (reset timing set) | 39 and 217 cycles (pd_entry_exit, sr_entry_exit) | `make test` |
-| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.6% of 3,895 lines and 97.8% of 1,859 branches over the 76 32-bit and 55 passing ECC runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
+| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.7% of 3,975 lines and 97.9% of 1,871 branches over the 79 32-bit and 77 ECC passing runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
 
 Other runs: `make formal` passes its seven tasks, with the merger's bounded proof (order, no loss or
 duplication, depth 13, 12 with flush), the timing engine's unbounded proof at two bank groups of two
 banks, the mode machine's unbounded proof with free inputs (admission by room, the minimum read
-count, cut reads, the update's steps and the earlier bounds) and the ECC decoder's proof for all
+count, cut reads, the update's steps, the late-read exits with LateGap shortened to 20 cycles and the
+earlier bounds) and the ECC decoder's proof for all
 data; `make formal-deep` adds the merger at depth 14 (13 with flush) and the timing engine with all
 32 banks. `make model` passes: the ordering model (967,312 states) and the pipeline model of the
 revised read service in two runs (with the urgent owner, and with PHY updates), with one reading of
@@ -129,7 +132,7 @@ its own that the known issues list (PM6). `make test-4state` passes its sixteen 
 table's result is in `dv/mutants/README.rst`, and every open item in `doc/known_issues.rst`.
 
 Sideband ECC, the first of the later features, is built as the ECC build and tested at the top
-level; the tests that still fail on it are listed in `doc/known_issues.rst`.
+level, and every test of its list passes.
 
 Release 1.0 is commit `ac9eda2` on the main branch. No tag marks it. Its RTL, testbench,
 constraints and make files are those of commit `3f1b7da`, and the two commits between them change
