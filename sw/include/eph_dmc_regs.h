@@ -78,7 +78,7 @@
 #define EPH_ERR_NO_INIT         7u /* ARM before init, RUN_INIT before the PHY is ready */
 #define EPH_ERR_ARM_SIZE        8u /* ARM: pre + 1 + post exceeds the buffer in records, less one on the ECC build */
 #define EPH_ERR_NOT_ARMED       9u /* FORCE_TRIGGER or DISARM while idle */
-#define EPH_ERR_COMMAND         10u /* zero or several command bits */
+#define EPH_ERR_COMMAND         10u /* zero or several bits, or a bit that names no command */
 
 /* staging set, applied by LOAD_TIMING; writable only while disarmed and idle */
 #define EPH_T_CL_CWL            0x040u /* tCL[7:0] tCWL[15:8] tRCD[23:16] tRP[31:24] */
@@ -107,7 +107,7 @@
 #define EPH_HASH_BA1            0x090u
 #define EPH_IDLE                0x094u /* power-down idle [15:0], self-refresh idle [31:16], cycles */
 #define EPH_UPDATE              0x098u /* phyupd_limit[11:0] ctrlupd_interval[31:16], cycles */
-#define EPH_UPDATE_RESET        0x00000307u /* phyupd_limit 775, controller updates off */
+#define EPH_UPDATE_RESET        0x00000704u /* phyupd_limit 1796, controller updates off */
 #define EPH_INIT_LEN            0x09Cu /* init table entries to play [6:0] */
 #define EPH_T_POWER             0x0A0u /* tPD[7:0] tCSR[15:8] tCPDED[23:16] */
 #define EPH_T_POWER_RESET       0x000C2412u /* tPD 18, tCSR 36, tCPDED 12 */
