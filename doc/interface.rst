@@ -128,7 +128,7 @@ those of ``EphCfgDefault``.
    * - ``apb_paddr``
      - in
      - 12
-     - byte offset of a 32-bit register, bits [1:0] ignored
+     - byte offset of a 32-bit register, PSLVERR when bits [1:0] are not 0
    * - ``apb_pwdata``, ``apb_prdata``
      - in/out
      - 32
@@ -217,9 +217,12 @@ A stream has no ready. A record presented with ``stream_valid`` high is taken
 in that cycle or dropped and counted (see `Capture`_). The heartbeat is
 sampled every cycle whether or not a record is valid. A heartbeat lower than
 the stream's previous one is ignored. A record whose timestamp is lower than
-the stream's previous record, or lower than a heartbeat sampled in an earlier
-cycle, is an order error: it is dropped, ``ORDER_ERRORS`` counts it, its bit
-in ``ORDER_STREAMS`` is set and ``IRQ_ORDER_ERROR`` is raised.
+the stream's last record that passed this check, or lower than a heartbeat
+sampled in an earlier cycle, is an order error: it is dropped,
+``ORDER_ERRORS`` counts it, its bit in ``ORDER_STREAMS`` is set and
+``IRQ_ORDER_ERROR`` is raised. Records are checked only while capture is
+enabled, and one presented at any other time is discarded without a check.
+The last record that passed is kept across ARM.
 
 The all-ones timestamp (2^64 - 1) is reserved. A record that carries it is an
 order error and is handled as above. A heartbeat of all ones is allowed and
@@ -489,6 +492,8 @@ marker in place of each episode. Dropped records are counted in
 
 A marker is ordered by its timestamp like any record. While a marker is
 pending, the stream's merge bound is held at the first dropped timestamp.
+An episode still open when capture stops gets no marker, and its drops are
+counted in ``LOSS_STREAM(n)`` and ``LOSS_TOTAL`` like any others.
 
 Records are discarded uncounted while capture is not enabled. Capture is
 enabled from the cycle after an accepted ARM until capture stops.
@@ -576,11 +581,12 @@ Trigger
 
 The trigger record is the first record with index at least ``pre_count``
 whose flags bit 0 is set. A loss marker with flags bit 0 set triggers like any
-record. After an accepted FORCE_TRIGGER, the first record with index at least
-``pre_count`` that arrives after the command is the trigger record, if no
-flagged record comes first. FORCE_TRIGGER is refused unless the state is
-Armed. A flag on a record with index below ``pre_count`` is stored and
-ignored for triggering.
+record. After an accepted FORCE_TRIGGER, the trigger record is the first
+record with index at least ``pre_count`` that the trace buffer stores after
+the command, if no flagged record comes first. That record may have arrived
+at its port before the command, because the merger holds records.
+FORCE_TRIGGER is refused unless the state is Armed. A flag on a record with
+index below ``pre_count`` is stored and ignored for triggering.
 
 Pointers
 ~~~~~~~~
@@ -791,8 +797,7 @@ nothing except CMD_ERROR where stated:
 * on the two-rank build, a word-0 write of an init table entry whose rank
   field is 3, or is 2 (both ranks) with the command ACT, PRE, RD, WR or
   MRR,
-* a CMD write with zero or several bits set (CMD_ERROR is written),
-* a CMD write whose command is refused (CMD_ERROR is written).
+* a refused CMD write (CMD_ERROR is written).
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -898,10 +903,10 @@ cycle the data is sent takes effect and arms the next write.
 Commands
 ~~~~~~~~
 
-A CMD write with zero or several bits set, or a refused command, gives
-PSLVERR, writes its code into CMD_ERROR and changes nothing else. An
-accepted command clears CMD_ERROR. Each command is checked against the rows
-of its own list in order, and the first failing row gives the code.
+A refused CMD write gives PSLVERR, writes its code into CMD_ERROR and
+changes nothing else. An accepted command clears CMD_ERROR. Each command is
+checked against the rows of its own list in order, and the first failing
+row gives the code.
 
 .. list-table:: Command refusals
    :header-rows: 1
@@ -911,7 +916,8 @@ of its own list in order, and the first failing row gives the code.
      - Refused when
      - Code
    * - any
-     - zero or several bits set
+     - zero or several bits set, or one bit that names no command (bit 6
+       and up, or bit 5 on the 32-bit build)
      - 10 ``EPH_ERR_COMMAND``
    * - LOAD_TIMING
      - state not Idle or Done, init running, STATE.WRITES_BUSY, a fill
@@ -973,8 +979,11 @@ of its own list in order, and the first failing row gives the code.
      - 4 ``EPH_ERR_BUFFER``
 
 LOAD_TIMING checks the staging registers and, if they pass, copies them into
-the working set in one cycle and sets TIMING_LOADED. On the ECC build it
-also sends the next scrub line to the applied SCRUB_BASE. FILL writes zero
+the working set in one cycle and sets TIMING_LOADED. It keeps the refresh
+debt and the tREFI interval count, and the new tREFI, ``refresh_limit`` and
+refresh mode apply from the cycle after the copy. A count at or above the
+new tREFI then gives one tick a cycle until it falls below it. On the ECC
+build it also sends the next scrub line to the applied SCRUB_BASE. FILL writes zero
 data with valid check bits over the applied scrub range, and a fill runs
 from the accepted command until FILL_DONE. The checks are:
 
@@ -1102,7 +1111,7 @@ RUN_INIT reads directly.
      - 1796, 0
    * - 0x09C
      - INIT_LEN
-     - init table entries to play [6:0]
+     - init table entries to play [6:0], values above 64 play 64
      - 0
    * - 0x0A0
      - T_POWER
@@ -1386,12 +1395,13 @@ The command pulses are taken one cycle after the access phase of the CMD
 write, which is why the capture state and INIT_BUSY have ``d`` = 2.
 FILL_BUSY falls on the edge that sets FILL_DONE, so a read of ECC_STATUS
 never shows both low between an accepted FILL and the next one. A
-RUN_INIT accepted in a power state or during an update starts the table
-later, when the bus is active and the update has ended.
+RUN_INIT accepted in a power state starts the table later, when the bus is
+active.
 
 For the last init table entry, with its command in slot ``s`` of DFI cycle
 ``c`` and a wait of ``w`` DRAM clocks (1 when the wait is 0), ``E`` is
-``floor((4c + s + w - 1) / 4)``.
+``floor((4c + s + w - 1) / 4)``. With INIT_LEN 0, ``E`` is the cycle holding
+the last DRAM clock of the tRFC + tCWL + 8 + tWR wait.
 
 ``s(k)`` is the cycle in which the committed pointer passes burst ``k``, as
 defined under `Pointers`_. ``s(K)`` is the last capture data phase, unless
@@ -1445,7 +1455,9 @@ the last wait has passed.
 Before the first entry plays, the scheduler is quiesced as for an update,
 and the player then waits tRFC + tCWL + 8 + tWR DRAM clocks, so that no
 refresh, write recovery or other spacing of a command issued before RUN_INIT
-is still running when the table starts. A table may end with banks open or
+is still running when the table starts. With INIT_LEN 0 no entry plays, and
+RUN_INIT ends as after a table once the quiesce and this wait have passed.
+A table may end with banks open or
 with a REFab in progress. The block tracks the bank state that the played
 ACT, PRE, PREab and REFab commands leave, and after the last wait it treats
 every timing constraint as if every command had just been issued to every
@@ -1455,8 +1467,8 @@ write of an INIT_TABLE entry whose command is REFsb completes with PSLVERR
 and changes nothing, because a REFsb played outside the block's refresh
 rounds would break the round rule. The first scheduler command after
 the table therefore comes no earlier than the longest spacing of the timing
-set (at most tRFC) after the last wait, and it is legal for the state the
-table left.
+set that applies to that command (at most tRFC) after the last wait, and it
+is legal for the state the table left.
 
 A PHY update request that arrives while the table plays is acknowledged, as
 below, once the current entry's command and its data phases are done. The
@@ -1464,7 +1476,8 @@ current wait goes on counting during the update, and the next entry plays
 only after both the wait and the update have ended, so a wait is only ever
 stretched. The ``phyupd_limit`` bound holds during a table as at any other
 time. A controller update that falls due while the table plays is requested
-after the table ends.
+after the table ends. A RUN_INIT after the first keeps the refresh account,
+and the rounds that fall due while its table plays are paid after it.
 
 
 Take cycle r as the first cycle with ``dfi_phyupd_req`` high. The block
@@ -1497,9 +1510,11 @@ phase has passed, and held until the request drops, after which scheduling
 resumes. The ack is on time if it is high in some cycle up to
 r + ``phyupd_limit``. Otherwise ``IRQ_UPDATE_TIMEOUT`` is raised once for that
 request, and the ack still follows when the bus is quiet. When ``ctrlupd_interval`` is not zero, the
-block raises ``dfi_ctrlupd_req`` at that interval, quiesced in the same way,
-and drops it after ``dfi_ctrlupd_ack``. Refresh debt keeps growing during an
-update.
+block counts the cycles in which no update runs, from the end of the
+previous controller update or of the first init table. When the count reaches
+``ctrlupd_interval``, the scheduler is quiesced in the same way, and
+``dfi_ctrlupd_req`` is raised and dropped after ``dfi_ctrlupd_ack``.
+Refresh debt keeps growing during an update.
 
 Refresh is issued by the block. In FGR mode with ``refsb_enable`` set, REFsb
 commands are issued in rounds, each bank index once per round, and REFab only
@@ -1666,7 +1681,8 @@ once, whatever the reads and the mode.
 Under the load of the zero-loss target, with the reset values, a host read
 has its first R beat within 1,024 cycles of its AR handshake and no record
 is lost. A host read that reaches LateAge eligible has its first R beat
-within 1,024 cycles unless, after it has waited 802 cycles, the scheduler is
+within 1,024 cycles unless a read accepted before it has not yet had its
+first R beat, or, after it has waited 802 cycles, the scheduler is
 held, an urgent write switches the mode to Write, a stream FIFO reaches
 ``fifo_depth`` - 8 records, or a refresh of its bank index reaches the
 refresh limit. Two
@@ -1737,7 +1753,9 @@ A host read accepted in power-down, with no other request queued, has its
 first R beat within (tPD + tXP + tRCD + tCL + 8) / 4 + 24 cycles of its AR
 handshake, which is 55 cycles with the reset set. In self-refresh the bound
 is (tCSR + tXS + tRCD + tCL + 8) / 4 + 24 cycles, 238 with the reset set.
-Divisions round up.
+Divisions round up. A read that arrives too late to stop a PDE or SRE is
+served as one accepted in that state, with its bound counted from the PDE
+or SRE.
 
 A PHY update request in either state is acknowledged without leaving it,
 within the ``phyupd_limit`` bound, and an exit wanted meanwhile waits for the
