@@ -3197,7 +3197,7 @@ The host read bound gains the REFab term of the read's rank, in place of the
 REFsb term, where that rank is not capture's, and the PHY update's grant
 limit gains the same term (RS). Their values, and the reset value of
 ``phyupd_limit`` on the two-rank build, are set with these rules. Until then
-``phyupd_limit`` resets to 775, the one-rank value, which holds with one
+``phyupd_limit`` resets to 1,796, the one-rank value, which holds with one
 rank present.
 
 Power, updates and init
