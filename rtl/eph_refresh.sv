@@ -108,6 +108,8 @@ module eph_refresh
   logic own_window;
   logic own_force;
   logic take_own;
+  logic own_forced;
+  logic limit_other;
   logic [Indices-1:0] own_mask;
   logic [Indices-1:0] limit_mask;
   logic [Indices-1:0] pick_mask;
@@ -246,7 +248,7 @@ module eph_refresh
   // at once, ForceLead cycles before the tick that would take the debt past the limit.
   // own_safe is registered, so a phase decided in its cycle is not yet seen. Window therefore
   // claims first, holding admission through own_busy, and requests a cycle later only if the
-  // mode is still Write.
+  // mode is still Write and no update has begun its preparation below the limit meanwhile.
   assign own_left = capturing_q && (~round_done == index_mask(1'b0, next_q));
   assign own_now = own_phase || (!read_waiting && own_room_idle);
   assign own_early = own_now && !update_prepare;
@@ -259,7 +261,7 @@ module eph_refresh
       unique case (own_state)
         OwnEarly: take_own = own_early;
         OwnWindow: take_own = own_early;
-        OwnClaim: take_own = !read_phase;
+        OwnClaim: take_own = !read_phase && (!update_prepare || at_limit);
         OwnForced: take_own = 1'b1;
         default: take_own = 1'b0;
       endcase
@@ -319,6 +321,11 @@ module eph_refresh
     end
   end
 
+  // The exemptions below key on the request picked. take_own always picks capture's index, and
+  // a Forced state left over for a cycle after another index closed the round exempts nothing.
+  assign own_forced  = take_own && (own_state == OwnForced);
+  assign limit_other = at_limit && !take_own;
+
   // Before self-refresh only owed rounds and the open round are paid, with no pull-in. A read
   // phase gets no REFsb below the limit but capture's own beside it, because a REFsb's PREs and
   // its ACT hold would delay the batch's row commands. Near a late read capture's own waits for
@@ -328,8 +335,8 @@ module eph_refresh
     request_next = '{all: 1'b0, index: pick_index, urgent: at_limit || take_own};
     if (use_subbank) begin
       request = pick_found && (round_open || owed || (may_pull_in && !pay_only)) &&
-          (!read_phase || at_limit || take_own) &&
-          (!read_near_late || (at_limit && !take_own) || own_state == OwnForced);
+          (!read_phase || limit_other || take_own) &&
+          (!read_near_late || limit_other || own_forced);
     end else begin
       request_next.all = 1'b1;
       request_next.index = '0;
@@ -361,7 +368,7 @@ module eph_refresh
   // or capture's once forced.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_limit <= 1'b0;
-    else if (raise) ref_limit <= take_own ? own_state == OwnForced : at_limit;
+    else if (raise) ref_limit <= take_own ? own_forced : at_limit;
     else if (ref_valid && !done_match)
       ref_limit <= (own_state == OwnBusy) ? ref_limit || own_force : at_limit;
   end
@@ -433,6 +440,9 @@ module eph_refresh
   eph_refresh_own_claim_in_write :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       raise && own_state == OwnClaim |-> !read_phase);
+  eph_refresh_own_claim_not_prepared :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      raise && own_state == OwnClaim |-> !update_prepare || at_limit);
   eph_refresh_own_claim_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       own_state == OwnClaim |=> own_state != OwnClaim);
@@ -457,6 +467,15 @@ module eph_refresh
   eph_refresh_none_near_late :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       $rose(ref_valid) && !ref_req.all |-> !$past(read_near_late) || $past(at_limit));
+  eph_refresh_own_near_late_forced :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $rose(ref_valid) && own_busy && $past(read_near_late) |-> $past(own_state == OwnForced));
+  // take_own picks capture's index, and Forced asks for it only at the limit
+  eph_refresh_own_pick :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      take_own && pick_found |-> capturing_q && (pick_index == next_q));
+  eph_refresh_own_forced_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) own_forced |-> at_limit);
 
   eph_refresh_none_before_enable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !enable |-> debt == '0 && !$rose(ref_valid));

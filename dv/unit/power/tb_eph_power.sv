@@ -652,20 +652,29 @@ module tb_eph_power;
              eph_sched_pkg::ForceLead - 4, eph_sched_pkg::ForceLead);
   endtask
 
-  // A safe moment in Window first claims, with own_busy high and no request. A mode that has
-  // left Write in the claim cycle sends the state back to Window without a request; a claim whose
-  // mode stays in Write requests in the next cycle.
-  task automatic case_own_claim();
+  // capture in index 1 at the device's tREFI, with the round waiting only for it at limit - 1
+  task automatic window_at_low();
     start_capture();
     timing.trefi = EphTimingDdr5_4800.trefi;
     while (!(u_refresh.own_left && u_refresh.debt == 1)) wait_cycles(1);
     wait_cycles(2);
     check(u_refresh.own_state == eph_sched_pkg::OwnWindow, "no Window at limit - 1");
+  endtask
 
-    // mode leaves Write in the claim cycle
+  task automatic safe_moment();
     own_safe = 1'b1;
     wait_cycles(1);
     own_safe = 1'b0;
+  endtask
+
+  // A safe moment in Window first claims, with own_busy high and no request. A mode that has
+  // left Write in the claim cycle sends the state back to Window without a request; a claim whose
+  // mode stays in Write requests in the next cycle.
+  task automatic case_own_claim();
+    window_at_low();
+
+    // mode leaves Write in the claim cycle
+    safe_moment();
     check(u_refresh.own_state == eph_sched_pkg::OwnClaim && own_busy && !ref_valid,
           $sformatf("safe moment: state %s, own_busy %0b, request %0b",
                     u_refresh.own_state.name(), own_busy, ref_valid));
@@ -679,9 +688,7 @@ module tb_eph_power;
     read_phase = 1'b0;
 
     // mode stays in Write
-    own_safe = 1'b1;
-    wait_cycles(1);
-    own_safe = 1'b0;
+    safe_moment();
     check(u_refresh.own_state == eph_sched_pkg::OwnClaim && own_busy && !ref_valid,
           "second safe moment not claimed");
     wait_cycles(1);
@@ -691,6 +698,67 @@ module tb_eph_power;
                     u_refresh.own_state.name(), ref_valid, ref_req.index));
     while (own_busy) wait_cycles(1);
     $display("own claim: no request after a claim out of Write, request a cycle after one in Write");
+  endtask
+
+  // An update whose preparation begins in the claim cycle sends the state back to Window without a
+  // request below the limit. At the limit the claim requests during the preparation.
+  task automatic case_own_claim_update();
+    window_at_low();
+
+    // preparation from the claim cycle, below the limit
+    safe_moment();
+    update_prepare = 1'b1;
+    check(u_refresh.own_state == eph_sched_pkg::OwnClaim && !ref_valid, "safe moment not claimed");
+    wait_cycles(1);
+    check(u_refresh.own_state == eph_sched_pkg::OwnWindow && !own_busy && !ref_valid,
+          $sformatf("claim with an update prepared below the limit: state %s, request %0b",
+                    u_refresh.own_state.name(), ref_valid));
+    while (u_refresh.debt < 2) begin
+      wait_cycles(1);
+      if (ref_valid) fail("REFsb of capture's index while an update is prepared below the limit");
+    end
+
+    // the same at the limit
+    safe_moment();
+    check(u_refresh.own_state == eph_sched_pkg::OwnClaim, "safe moment at the limit not claimed");
+    wait_cycles(1);
+    check(u_refresh.own_state == eph_sched_pkg::OwnBusy && ref_valid && ref_req.index == 2'd1 &&
+          ref_req.urgent, "no REFsb of capture's index claimed at the limit during an update");
+    update_prepare = 1'b0;
+    while (own_busy) wait_cycles(1);
+    $display("own claim during an update: back to Window below the limit, request at the limit");
+  endtask
+
+  // Capture leaves its index at the limit and that index closes the round after Forced was
+  // entered, so Forced lingers a cycle at debt limit - 1. A near-late read still keeps every
+  // other index waiting then.
+  task automatic case_forced_near_late();
+    int below = 0;
+    bit lingered = 0;
+    bit was_valid = 0;
+    start_capture();
+    timing.trefi = EphTimingDdr5_4800.trefi;
+    read_near_late = 1'b1;
+    while (!(u_refresh.at_limit && u_refresh.own_left)) wait_cycles(1);
+    ref_stall = 1;
+    capture_next_index = 2'd2;
+    capture_index_busy = 4'b0100;
+    while (u_refresh.own_state != eph_sched_pkg::OwnForced) wait_cycles(1);
+    check(ref_valid && ref_req.index == 2'd1, "index capture left not requested at the limit");
+    ref_stall = 0;
+    was_valid = ref_valid;
+    for (int i = 0; i < 40; i++) begin
+      wait_cycles(1);
+      if (u_refresh.own_state == eph_sched_pkg::OwnForced && !u_refresh.at_limit) lingered = 1;
+      if (ref_valid && !was_valid && !ref_req.all &&
+          u_refresh.debt < $signed({4'd0, policy.refresh_limit}))
+        below++;
+      was_valid = ref_valid;
+    end
+    check(lingered, "Forced did not outlast the round closed by another index");
+    check(below == 0, $sformatf("%0d REFsb below the limit near a late read after Forced", below));
+    read_near_late = 1'b0;
+    $display("near-late read after Forced: %0d REFsb below the limit", below);
   endtask
 
   task automatic pulse_read_phase();
@@ -976,6 +1044,8 @@ module tb_eph_power;
     case_own_index_at_low();
     case_own_forced();
     case_own_claim();
+    case_own_claim_update();
+    case_forced_near_late();
     case_own_index_at_read_phase();
     case_refsb_near_late();
     case_batch_index();
