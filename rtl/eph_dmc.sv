@@ -812,6 +812,7 @@ module eph_dmc
       .init_evt(init_evt),
       .init_flush(init_flush),
       .power_active(power_active),
+      .refresh_at_limit(refresh_at_limit),
       .update_busy(update_busy),
       .ctrl_due(ctrl_due),
       .update_prepare(update_prepare),

@@ -35,6 +35,7 @@ module eph_init_seq
 
     // power states
     input  logic power_active,
+    input  logic refresh_at_limit,
     output logic update_busy,
     output logic ctrl_due,
 
@@ -442,6 +443,7 @@ module eph_init_seq
       .init_quiet(init_quiet),
       .init_done(done),
       .power_active(power_active),
+      .refresh_at_limit(refresh_at_limit),
       .update_prepare(update_prepare),
       .update_force(update_force),
       .update_drained(update_drained),

@@ -11,6 +11,7 @@ module eph_phy_update
     input logic init_quiet,
     input logic init_done,
     input logic power_active,
+    input logic refresh_at_limit,
 
     // preparation and quiesce
     output logic update_prepare,
@@ -57,6 +58,7 @@ module eph_phy_update
   logic [15:0] interval_count;
   logic counting;
   logic interval_due;
+  logic ctrl_start;
   logic prepare_skip;
   logic prepare_done;
   logic [TimerWidth-1:0] quiesce_deadline;
@@ -71,6 +73,11 @@ module eph_phy_update
   assign counting = (state == UpdIdle) && init_done && (policy.ctrlupd_interval != '0);
   assign interval_due = counting && (interval_count >= policy.ctrlupd_interval - 16'd1);
   assign ctrl_due = interval_due && !init_active;
+
+  // A due controller update waits while the refresh debt is at the limit, because back-to-back
+  // updates would otherwise hold the bus past the refresh deadline. The count stays at due.
+  assign ctrl_start = ctrl_due && power_active && !refresh_at_limit;
+
   assign busy = hold || dfi_phyupd_req;
 
   // A power state or a playing table has no read phase to run, and a limit below the update's
@@ -117,7 +124,7 @@ module eph_phy_update
             hold <= 1'b1;
             timer <= TimerWidth'(1);
             timed_out <= 1'b0;
-          end else if (ctrl_due && power_active) begin
+          end else if (ctrl_start) begin
             state <= UpdCtrlWait;
             hold <= 1'b1;
             timer <= TimerWidth'(1);
@@ -247,6 +254,9 @@ module eph_phy_update
   ) |-> $past(
       power_active
   ));
+  eph_phy_update_ctrl_below_refresh_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (state == UpdCtrlWait) && $past(state == UpdIdle) |-> $past(!refresh_at_limit));
   eph_phy_update_ctrl_after_table :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (state == UpdCtrlWait) && $past(state == UpdIdle) |-> $past(!init_active));

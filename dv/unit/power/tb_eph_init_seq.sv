@@ -37,6 +37,7 @@ module tb_eph_init_seq;
   eph_bank_evt_t init_evt;
   logic init_flush;
   logic power_active;
+  logic refresh_at_limit;
   logic update_busy;
   logic ctrl_due;
   logic update_prepare;
@@ -77,6 +78,7 @@ module tb_eph_init_seq;
       .init_evt(init_evt),
       .init_flush(init_flush),
       .power_active(power_active),
+      .refresh_at_limit(refresh_at_limit),
       .update_busy(update_busy),
       .ctrl_due(ctrl_due),
       .update_prepare(update_prepare),
@@ -217,6 +219,7 @@ module tb_eph_init_seq;
     table_word = '0;
     table_write_data = '0;
     power_active = 1'b1;
+    refresh_at_limit = 1'b0;
     data_quiet = 1'b1;
     dfi_init_complete = 1'b1;
     dfi_phyupd_req = 1'b0;
@@ -463,12 +466,17 @@ module tb_eph_init_seq;
     check(timeouts == 0, $sformatf("%0d update timeouts", timeouts));
   endtask
 
-  // a controller update due without an active bus waits for it
-  task automatic case_ctrl_update();
+  // a one-entry table played from reset, so that INIT_DONE is set
+  task automatic short_table(input string name);
     restart();
     add(CmdMpc, 0, 0, 5, 4);
     load_table();
-    play("table before the controller update", 0);
+    play(name, 0);
+  endtask
+
+  // a controller update due without an active bus waits for it
+  task automatic case_ctrl_update();
+    short_table("table before the controller update");
     power_active = 1'b0;
     policy.ctrlupd_interval = 16'd100;
     wait_cycles(200);
@@ -487,10 +495,7 @@ module tb_eph_init_seq;
   // a controller update that falls due while a table plays is requested after the table
   task automatic case_ctrl_during_table();
     longint table_end;
-    restart();
-    add(CmdMpc, 0, 0, 5, 4);
-    load_table();
-    play("table before the interval", 0);
+    short_table("table before the interval");
     policy.ctrlupd_interval = 16'd300;
     wait_cycles(150);
     table_entries.delete();
@@ -522,10 +527,7 @@ module tb_eph_init_seq;
       longint due;
       bit late;
       int counted;
-      restart();
-      add(CmdMpc, 0, 0, 5, 4);
-      load_table();
-      play("table before the timed update", 0);
+      short_table("table before the timed update");
       policy.phyupd_limit = 12'(limit);
       data_quiet = 1'b0;
       ctrl_rise.delete();
@@ -556,6 +558,36 @@ module tb_eph_init_seq;
                     timely_requests));
   endtask
 
+  // At an interval of one cycle, controller updates follow each other with a cycle between. With
+  // the refresh debt at the limit the update under way ends and no further one starts, and the
+  // due one goes once the debt falls below the limit.
+  task automatic case_ctrl_at_refresh_limit();
+    longint paid;
+    short_table("table before the short interval");
+    policy.ctrlupd_interval = 16'd1;
+    ctrl_rise.delete();
+    wait_cycles(100);
+    check(ctrl_rise.size() >= 10,
+          $sformatf("%0d controller updates in 100 cycles at interval 1", ctrl_rise.size()));
+    refresh_at_limit = 1'b1;
+    for (int waited = 0; waited < 20 && update_busy; waited++) wait_cycles(1);
+    check(!update_busy, "controller update under way did not end");
+    ctrl_rise.delete();
+    wait_cycles(300);
+    check(ctrl_rise.size() == 0 && !update_busy,
+          $sformatf("%0d controller updates with the refresh debt at the limit", ctrl_rise.size()));
+    check(ctrl_due, "controller update no longer due with the refresh debt at the limit");
+    refresh_at_limit = 1'b0;
+    paid = cycle;
+    for (int waited = 0; waited < 10 && ctrl_rise.size() == 0; waited++) wait_cycles(1);
+    check(ctrl_rise.size() > 0 && ctrl_rise[0] - paid <= 4,
+          "due controller update not requested once the refresh debt fell below the limit");
+    policy.ctrlupd_interval = '0;
+    wait_cycles(20);
+    check(!update_busy, "controller update did not end");
+    $display("controller updates at interval 1: none for 300 cycles with the refresh debt at the limit");
+  endtask
+
   initial begin
     case_events();
     case_dense();
@@ -565,6 +597,7 @@ module tb_eph_init_seq;
     case_ctrl_update();
     case_ctrl_during_table();
     case_ctrl_timeout();
+    case_ctrl_at_refresh_limit();
     if (errors == 0) $display("PASS tb_eph_init_seq");
     else $display("FAIL tb_eph_init_seq: %0d errors", errors);
     $finish;
