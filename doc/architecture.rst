@@ -637,6 +637,48 @@ below, and only these keep the reads of their index in batches. Every
 other request, capture's own at the limit included, keeps the reads of its
 index out of batches (``ref_soft_index``).
 
+Each REFsb request is of one of four kinds, and the conditions that hold it
+off depend on the kind of the request picked, never on the own-index state
+alone. The table below is the whole set of exemptions, and the bullets that
+follow give their reasons. The unit's signals are ``take_own`` (the
+request picked is capture's index), ``own_forced`` (it is, from Forced) and
+``limit_other`` (the debt is at the limit and the index is another).
+
+.. list-table:: REFsb request kinds
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Request
+     - Batch or due read in the index
+     - Read phase
+     - Update prepared
+     - Near-late read
+   * - another index, below the limit
+     - holds
+     - holds
+     - holds if the index holds an unblocked read
+     - holds
+   * - another index, at the limit
+     - no
+     - no
+     - no
+     - no
+   * - capture's index from Early, Window or Claim
+     - holds
+     - holds except two cycles after P1
+     - holds except in Claim at the limit
+     - holds
+   * - capture's index from Forced
+     - no
+     - no
+     - no
+     - no
+
+The own-index state can stay Forced for one cycle after the debt has left
+the limit, when capture has moved on and the index it left closes the
+round. The new round then lacks other indices below the limit, and they are
+held as in the first row.
+
 * A REFsb is not requested for an index in ``batch_index`` or
   ``due_index``, and while an update is being prepared not for an index in
   ``read_index``. The check is made at the request, so a REFsb once
@@ -689,9 +731,12 @@ index out of batches (``ref_soft_index``).
   own cycle. Window therefore requests in two steps. The ``own_safe``
   cycle enters Claim, in which ``own_busy`` is already high but no
   request is raised, and the request follows in the next cycle only if
-  the mode is still Write. A phase that left Write in the ``own_safe``
-  cycle sends the state back to Window, and no phase is decided in the
-  claim cycle because ``own_busy`` holds admission.
+  the mode is still Write and, below the limit, no update is being
+  prepared. A phase that left Write in the ``own_safe`` cycle sends the
+  state back to Window, and no phase is decided in the claim cycle
+  because ``own_busy`` holds admission. ``update_prepare`` rises in the
+  cycle of ``dfi_phyupd_req``, so an update can begin in either cycle
+  unseen by ``own_safe``, and Claim then returns to Window as well.
 
   While ``own_busy`` is high, no read phase is admitted (``admit`` is
   false) and the update's P1 waits unless ``UpdateForce`` has passed, so P1
@@ -776,7 +821,15 @@ is high.
 ``QuiesceCycles`` (171 and 32). A ``phyupd_limit`` below their sum skips
 the preparation, and the quiesce then starts at r, as in a power state or
 while the init table plays, so no deadline is computed below zero.
-Controller updates are quiesced at once.
+Controller updates are quiesced at once. One that falls due while the
+refresh debt is at the limit (``refresh_at_limit``) is not started until the
+round is paid. Without this, an interval of one or two cycles would start
+the next update as soon as the last one ended, the scheduler would almost
+never run, and the round at the limit would miss its tick. The interval
+count holds at due meanwhile. With the debt within the limit the wait is
+at most one tREFI, because the round at the limit is paid before the next
+tick, and that round meets at most the one controller update that was under
+way when the debt reached the limit.
 
 ``phyupd_limit`` is the sum of the drain, update phase and quiesce terms
 (Budgets). The quiesce falls in a read phase only at the deadline, and with
@@ -997,8 +1050,9 @@ Forced as soon as the force condition holds.
      - as Early
    * - Claim
      - the first ``own_safe`` cycle in Window
-     - in the next cycle, if the mode is still Write and the round still
-       lacks only capture's index with a debt owed
+     - in the next cycle, if the mode is still Write, no update is being
+       prepared or the debt is at the limit, and the round still lacks only
+       capture's index with a debt owed
    * - Forced
      - capturing, the debt at the limit, and at most ``ForceLead`` (240)
        cycles to the next tREFI tick, from any state but Busy

@@ -1498,7 +1498,15 @@ resumes. The ack is on time if it is high in some cycle up to
 r + ``phyupd_limit``. Otherwise ``IRQ_UPDATE_TIMEOUT`` is raised once for that
 request, and the ack still follows when the bus is quiet. When ``ctrlupd_interval`` is not zero, the
 block raises ``dfi_ctrlupd_req`` at that interval, quiesced in the same way,
-and drops it after ``dfi_ctrlupd_ack``. Refresh debt keeps growing during an
+and drops it after ``dfi_ctrlupd_ack``. The interval is counted in cycles
+from the end of the previous controller update, and the count pauses while
+a PHY update runs. A controller update that falls due while the refresh
+debt is at ``refresh_limit`` or above is not started until the debt has
+fallen below the limit, which happens when the round at the limit is paid,
+before the next tREFI tick. The count stays at its due value meanwhile, so
+the update is delayed, not dropped, and its quiesce starts as soon as the
+debt has fallen. A controller update already started when the debt
+reaches the limit runs to its end. Refresh debt keeps growing during an
 update.
 
 Refresh is issued by the block. In FGR mode with ``refsb_enable`` set, REFsb
@@ -1512,7 +1520,9 @@ would take it past the limit is paid before the next tREFI tick, so the
 deadline falls one tREFI after the debt reaches the limit. The block forces
 the missing REFsb at the latest 240 cycles before that tick, which covers
 one PHY update of at most 128 cycles from the ack to the request's drop. A
-longer update can take the debt past the limit. The device model
+longer update can take the debt past the limit. A controller update never
+does, at any ``ctrlupd_interval``, as long as the PHY acknowledges it within
+128 cycles, because none is started at the limit. The device model
 checks tRFC, tRFCsb, the round rule and the deadline, and flags a debt above
 ``refresh_limit``. REF_MAX_POSTPONE keeps its meaning, the largest debt
 reached.
@@ -1657,7 +1667,10 @@ most ``wm_high`` - 5 entries, no stream FIFO is short of ``read_headroom``,
 no update is being prepared, no due read waits in that index, and no host
 read, pending or blocked, has waited 428 cycles (OwnAge, fixed). At the
 limit such a cycle may also fall in an update's drain step before any read
-phase has formed in it. While it is requested, no read phase is admitted.
+phase has formed in it. Below the limit no REFsb of capture's bank index is
+requested from the first cycle with ``dfi_phyupd_req`` high until the
+update has ended, even when the cycle in Write that qualified it came just
+before. While it is requested, no read phase is admitted.
 No REFsb below the limit, nor capture's own short of the forced request,
 is requested while an eligible host read has waited 802 cycles
 (LateAge - 64). At the limit a REFsb of any other index is requested at
