@@ -163,14 +163,12 @@ module eph_regs_control
         cmd_refusal = ErrNoInit;
       end
     end else if (pwdata[CmdArm]) begin
-      if (!idle_or_done) begin
+      if (!idle_or_done || init_busy || !arm_ok || fill_running) begin
         cmd_refusal = ErrLocked;
       end else if (!timing_loaded) begin
         cmd_refusal = ErrNoTiming;
       end else if (!init_done) begin
         cmd_refusal = ErrNoInit;
-      end else if (init_busy || !arm_ok || fill_running) begin
-        cmd_refusal = ErrLocked;
       end else if (arm_too_large) begin
         cmd_refusal = ErrArmSize;
       end
@@ -357,6 +355,11 @@ module eph_regs_control
   eph_regs_control_locked_no_write :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       settings_locked |-> !staging_write && !table_write_en && !load_accept);
+  eph_regs_control_locked_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cmd_write && cmd_one_hot && settings_locked &&
+      (pwdata[CmdLoadTiming] || pwdata[CmdRunInit] || pwdata[CmdArm] || (Ecc && pwdata[CmdFill]))
+      |-> cmd_refusal == ErrLocked);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

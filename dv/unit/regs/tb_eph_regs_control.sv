@@ -1,0 +1,272 @@
+`timescale 1ns / 1ps
+
+module tb_eph_regs_control;
+  import eph_pkg::*;
+
+  localparam eph_cfg_t CFG = EphCfgEcc;
+
+  localparam int CmdLoadTiming = 0;
+  localparam int CmdRunInit = 1;
+  localparam int CmdArm = 2;
+  localparam int CmdDisarm = 3;
+  localparam int CmdForceTrigger = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #0.8335 clk = ~clk;
+
+  int unsigned seed = 1;
+  int errors = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // APB and decode
+  logic access = 1'b0;
+  logic write_access = 1'b0;
+  logic pwrite = 1'b0;
+  logic [31:0] pwdata = '0;
+  logic [1:0] table_word = '0;
+  logic pslverr;
+  logic addr_table = 1'b0;
+  logic addr_cmd = 1'b0;
+
+  // status seen by the refusals
+  logic [3:0] load_error = '0;
+  logic arm_too_large = 1'b0;
+  logic timing_loaded = 1'b0;
+  logic scrub_empty = 1'b0;
+  logic arm_ok = 1'b1;
+  eph_cap_state_e capture_state = CapIdle;
+  logic init_busy = 1'b0;
+  logic init_done = 1'b0;
+  logic phy_ready = 1'b0;
+  logic update_busy = 1'b0;
+  logic writes_busy = 1'b0;
+  logic fill_busy = 1'b0;
+  logic cmd_fill;
+
+  logic cmd_arm;
+  logic cmd_disarm;
+  logic cmd_force_trigger;
+  logic cmd_run_init;
+  logic load_accept;
+  logic fill_accept;
+  logic staging_write;
+  logic table_write_en;
+  logic counter_clear;
+  logic [31:0] state;
+  logic [31:0] irq_status_value;
+  logic [31:0] irq_enable_value;
+  logic [3:0] cmd_error_value;
+  logic irq;
+
+  int refusals[16];
+
+  eph_regs_control #(
+      .CFG(CFG)
+  ) u_control (
+      .clk(clk),
+      .rst_n(rst_n),
+      .access(access),
+      .write_access(write_access),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .table_word(table_word),
+      .pslverr(pslverr),
+      .addr_mapped(1'b1),
+      .addr_read_only(1'b0),
+      .addr_table(addr_table),
+      .addr_staging(1'b0),
+      .addr_cmd(addr_cmd),
+      .addr_irq_status(1'b0),
+      .addr_irq_enable(1'b0),
+      .addr_counter_clear(1'b0),
+      .load_error(load_error),
+      .arm_too_large(arm_too_large),
+      .timing_loaded(timing_loaded),
+      .scrub_empty(scrub_empty),
+      .cmd_arm(cmd_arm),
+      .cmd_disarm(cmd_disarm),
+      .cmd_force_trigger(cmd_force_trigger),
+      .cmd_run_init(cmd_run_init),
+      .load_accept(load_accept),
+      .fill_accept(fill_accept),
+      .staging_write(staging_write),
+      .table_write_en(table_write_en),
+      .counter_clear(counter_clear),
+      .arm_ok(arm_ok),
+      .capture_state(capture_state),
+      .init_busy(init_busy),
+      .init_done(init_done),
+      .phy_ready(phy_ready),
+      .trigger_seen(1'b0),
+      .power_state(2'd0),
+      .update_busy(update_busy),
+      .writes_busy(writes_busy),
+      .fill_busy(fill_busy),
+      .cmd_fill(cmd_fill),
+      .loss_event('0),
+      .order_error_event('0),
+      .trigger_event(1'b0),
+      .capture_done_event(1'b0),
+      .update_timeout_event(1'b0),
+      .ecc_irq_set('0),
+      .state(state),
+      .irq_status_value(irq_status_value),
+      .irq_enable_value(irq_enable_value),
+      .cmd_error_value(cmd_error_value),
+      .irq(irq)
+  );
+
+  // the FILL pulse comes back from the ECC registers one cycle after the access
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_fill <= 1'b0;
+    else cmd_fill <= fill_accept;
+  end
+
+  `include "tb_common.svh"
+
+  // the refusal rows of each command, in the interface's order
+  function automatic int expected_code(input logic [31:0] word);
+    bit idle_or_done = capture_state inside {CapIdle, CapDone};
+    bit locked = !idle_or_done || init_busy;
+    bit writes = writes_busy || (capture_state == CapStopping);
+    bit fill = cmd_fill || fill_busy;
+    if (word[31:6] != '0 || !$onehot(word[5:0])) return 10;
+    if (word[CmdLoadTiming]) begin
+      if (locked || writes || fill) return 1;
+      return int'(load_error);
+    end
+    if (word[CmdRunInit]) begin
+      if (locked || update_busy || fill) return 1;
+      if (!timing_loaded) return 6;
+      if (!phy_ready) return 7;
+      return 0;
+    end
+    if (word[CmdArm]) begin
+      if (locked || !arm_ok || fill) return 1;
+      if (!timing_loaded) return 6;
+      if (!init_done) return 7;
+      if (arm_too_large) return 8;
+      return 0;
+    end
+    if (word[CmdDisarm]) return (capture_state inside {CapArmed, CapTriggered}) ? 0 : 9;
+    if (word[CmdForceTrigger]) return (capture_state == CapArmed) ? 0 : 9;
+    if (locked || !init_done || writes || fill) return 1;
+    if (scrub_empty) return 4;
+    return 0;
+  endfunction
+
+  // one CMD write; inputs change just past the edge and the access is checked before the next
+  task automatic command(input logic [31:0] word, input string what);
+    int want;
+    want = expected_code(word);
+    access = 1'b1;
+    write_access = 1'b1;
+    pwrite = 1'b1;
+    addr_cmd = 1'b1;
+    pwdata = word;
+    #0.5;
+    check(pslverr == (want != 0), $sformatf(
+          "%s: PSLVERR %0b, code %0d expected", what, pslverr, want));
+    check(load_accept == (want == 0 && word == 32'(1 << CmdLoadTiming)), {
+          what, ": LOAD_TIMING accept"});
+    @(posedge clk);
+    #0.1;
+    access = 1'b0;
+    write_access = 1'b0;
+    pwrite = 1'b0;
+    addr_cmd = 1'b0;
+    check(int'(cmd_error_value) == want, $sformatf(
+          "%s: CMD_ERROR %0d, %0d expected", what, cmd_error_value, want));
+    check(
+        {cmd_fill, cmd_force_trigger, cmd_disarm, cmd_arm, cmd_run_init} ==
+              ((want == 0) ? word[5:1] : 5'd0),
+        {what, ": command pulses"});
+    refusals[want]++;
+  endtask
+
+  task automatic settle();
+    fill_busy = 1'b0;
+    wait_cycles(2);
+  endtask
+
+  // ARM while the first table plays, and while a later one does
+  task automatic case_arm_in_init();
+    settle();
+    capture_state = CapIdle;
+    timing_loaded = 1'b1;
+    phy_ready = 1'b1;
+    init_busy = 1'b1;
+    init_done = 1'b0;
+    command(32'(1 << CmdArm), "ARM in the first table");
+    check(cmd_error_value == 4'd1, "ARM in the first table not refused as locked");
+    init_done = 1'b1;
+    command(32'(1 << CmdArm), "ARM in a later table");
+    timing_loaded = 1'b0;
+    init_done = 1'b0;
+    command(32'(1 << CmdArm), "ARM in the first table without a timing set");
+    init_busy = 1'b0;
+    command(32'(1 << CmdArm), "ARM without a timing set");
+    arm_ok = 1'b0;
+    timing_loaded = 1'b1;
+    command(32'(1 << CmdArm), "ARM with capture writes in flight before init");
+    arm_ok = 1'b1;
+    fill_busy = 1'b1;
+    command(32'(1 << CmdArm), "ARM in a fill before init");
+    settle();
+  endtask
+
+  // every command against random status, with the status weighted toward single faults
+  task automatic case_random(input int count);
+    logic [31:0] word;
+    int pick;
+    for (int i = 0; i < count; i++) begin
+      capture_state = eph_cap_state_e'($urandom_range(0, 4));
+      if ($urandom_range(0, 2) != 0)
+        capture_state = ($urandom_range(0, 1) != 0) ? CapIdle : CapDone;
+      init_busy = $urandom_range(0, 3) == 0;
+      init_done = $urandom_range(0, 3) != 0;
+      timing_loaded = $urandom_range(0, 3) != 0;
+      phy_ready = $urandom_range(0, 5) != 0;
+      update_busy = $urandom_range(0, 4) == 0;
+      writes_busy = $urandom_range(0, 4) == 0;
+      fill_busy = $urandom_range(0, 5) == 0;
+      arm_ok = $urandom_range(0, 4) != 0;
+      arm_too_large = $urandom_range(0, 4) == 0;
+      scrub_empty = $urandom_range(0, 4) == 0;
+      load_error = ($urandom_range(0, 2) == 0) ? 4'($urandom_range(2, 5)) : 4'd0;
+      pick = $urandom_range(0, 7);
+      if (pick == 6) word = 32'($urandom_range(0, 63));
+      else if (pick == 7) word = $urandom;
+      else word = 32'(1) << $urandom_range(0, 5);
+      command(word, $sformatf("random command 0x%08x", word));
+    end
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    repeat (4) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    wait_cycles(2);
+
+    case_arm_in_init();
+    case_random(20_000);
+    for (int code = 0; code <= 10; code++) begin
+      $display("code %0d: %0d", code, refusals[code]);
+      check(refusals[code] > 0, $sformatf("code %0d never given", code));
+    end
+
+    if (errors == 0) $display("PASS tb_eph_regs_control");
+    else $display("FAIL tb_eph_regs_control: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #1ms;
+    $fatal(1, "tb: watchdog");
+  end
+
+endmodule
