@@ -787,10 +787,9 @@ nothing except CMD_ERROR where stated:
 * an unmapped or unaligned offset, read or write (a read returns 0),
 * a write to a read-only register,
 * a write to a staging register or the init table while they are locked,
-* a word-0 write of an init table entry whose command is REFsb,
+* a word-0 write of an init table entry whose command is RD, WR or REFsb,
 * on the two-rank build, a word-0 write of an init table entry whose rank
-  field is 3, or is 2 (both ranks) with the command ACT, PRE, RD, WR or
-  MRR,
+  field is 3, or is 2 (both ranks) with the command ACT, PRE or MRR,
 * a CMD write with zero or several bits set (CMD_ERROR is written),
 * a CMD write whose command is refused (CMD_ERROR is written).
 
@@ -1451,12 +1450,13 @@ ACT, PRE, PREab and REFab commands leave, and after the last wait it treats
 every timing constraint as if every command had just been issued to every
 bank. The player may stretch a wait by a few cycles to pass these bank
 changes on, which is legal because waits are minimum spacings. A word-0
-write of an INIT_TABLE entry whose command is REFsb completes with PSLVERR
-and changes nothing, because a REFsb played outside the block's refresh
-rounds would break the round rule. The first scheduler command after
-the table therefore comes no earlier than the longest spacing of the timing
-set (at most tRFC) after the last wait, and it is legal for the state the
-table left.
+write of an INIT_TABLE entry whose command is RD, WR or REFsb completes
+with PSLVERR and changes nothing, because the player has no data path to
+give a RD or WR its read enables or write data, and a REFsb played outside
+the block's refresh rounds would break the round rule. The first scheduler
+command after the table therefore comes no earlier than the longest spacing
+of the timing set (at most tRFC) after the last wait, and it is legal for
+the state the table left.
 
 A PHY update request that arrives while the table plays is acknowledged, as
 below, once the current entry's command and its data phases are done. The

@@ -271,13 +271,12 @@ module eph_init_seq
     end
   end
 
-  // cycles, from the next one on, in which the data of a played entry may still be on the bus
+  // cycles, from the next one on, in which the data of a played MRR may still be on the bus
   always_comb begin
     data_next = (data_left != '0) ? data_left - 1'b1 : '0;
     for (int k = 0; k < DfiPhases; k++) begin
       unique case (upcoming[k].cmd)
-        CmdRd, CmdMrr: data_end[k] = DataWidth'((10'(slot[k]) + 10'(timing.tcl) + 10'd11) >> 2);
-        CmdWr: data_end[k] = DataWidth'((10'(slot[k]) + 10'(timing.tcwl) + 10'd11) >> 2);
+        CmdMrr:  data_end[k] = DataWidth'((10'(slot[k]) + 10'(timing.tcl) + 10'd11) >> 2);
         default: data_end[k] = '0;
       endcase
       if (fire[k] && (data_end[k] > data_next)) begin

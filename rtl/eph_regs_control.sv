@@ -111,7 +111,7 @@ module eph_regs_control
   logic settings_locked;
   logic writes_state;
   logic fill_running;
-  logic table_refsb;
+  logic table_refused;
   logic write_refused;
 
   logic cmd_write;
@@ -193,13 +193,15 @@ module eph_regs_control
   assign load_accept = cmd_accept && pwdata[CmdLoadTiming];
   assign fill_accept = cmd_accept && pwdata[CmdFill];
   assign staging_write = write_access && addr_staging && !settings_locked;
-  assign table_write_en = write_access && addr_table && !settings_locked && !table_refsb;
+  assign table_write_en = write_access && addr_table && !settings_locked && !table_refused;
   assign counter_clear = write_access && addr_counter_clear;
 
-  // a played REFsb would fall outside the refresh unit's rounds, so the table refuses it
-  assign table_refsb = addr_table && (table_word == 2'd0) && (pwdata[3:0] == 4'(CmdRefsb));
+  // The player has no data path, so it cannot give RD or WR their data phases, and a played REFsb
+  // would fall outside the refresh unit's rounds. The table refuses all three.
+  assign table_refused = addr_table && (table_word == 2'd0) &&
+      (pwdata[3:0] inside {4'(CmdRd), 4'(CmdWr), 4'(CmdRefsb)});
   assign write_refused = (addr_read_only || ((addr_staging || addr_table) && settings_locked) ||
-                          table_refsb || (addr_cmd && (cmd_refusal != ErrNone)));
+                          table_refused || (addr_cmd && (cmd_refusal != ErrNone)));
   assign pslverr = access && rst_n && (!addr_mapped || (pwrite && write_refused));
 
   // command pulses, one cycle after the access
@@ -360,6 +362,10 @@ module eph_regs_control
       cmd_write && cmd_one_hot && settings_locked &&
       (pwdata[CmdLoadTiming] || pwdata[CmdRunInit] || pwdata[CmdArm] || (Ecc && pwdata[CmdFill]))
       |-> cmd_refusal == ErrLocked);
+  eph_regs_control_table_refused_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      table_write_en && (table_word == 2'd0) |->
+      !(pwdata[3:0] inside {4'(CmdRd), 4'(CmdWr), 4'(CmdRefsb)}));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -161,6 +161,6 @@ test-unit-scrub: unit-scrub
 
 test-unit: test-unit-scrub
 
-# the command refusal rows at the control unit's ports
+# the command refusal rows and the init table's refused commands, at the control unit's ports
 REGS_CONTROL_SEEDS ?= 1 2 3
 $(eval $(call SEEDED_UNIT,regs-control,tb_eph_regs_control,dv/unit/regs/tb.f,REGS_CONTROL_SEEDS))

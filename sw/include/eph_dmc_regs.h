@@ -173,7 +173,7 @@
 
 /* init table window: 64 entries of four words */
 #define EPH_INIT_TABLE(n)       (0x400u + 16u * (n))
-#define EPH_INIT_WORD_CMD       0x0u /* cmd[3:0] bg[6:4] bank[9:8] */
+#define EPH_INIT_WORD_CMD       0x0u /* cmd[3:0] bg[6:4] bank[9:8], RD, WR and REFsb refused */
 #define EPH_INIT_WORD_ADDR      0x4u /* address or data [17:0] */
 #define EPH_INIT_WORD_WAIT      0x8u /* DRAM clocks before the next entry [15:0] */
 

@@ -186,6 +186,26 @@ module tb_eph_regs_control;
     refusals[want]++;
   endtask
 
+  // one INIT_TABLE write of the given word
+  task automatic table_write(input logic [1:0] word, input logic [31:0] data, input bit refused,
+                             input string what);
+    access = 1'b1;
+    write_access = 1'b1;
+    pwrite = 1'b1;
+    addr_table = 1'b1;
+    table_word = word;
+    pwdata = data;
+    #0.5;
+    check(pslverr == refused && table_write_en == !refused, $sformatf(
+          "%s: PSLVERR %0b, write enable %0b", what, pslverr, table_write_en));
+    @(posedge clk);
+    #0.1;
+    access = 1'b0;
+    write_access = 1'b0;
+    pwrite = 1'b0;
+    addr_table = 1'b0;
+  endtask
+
   task automatic settle();
     fill_busy = 1'b0;
     wait_cycles(2);
@@ -215,6 +235,23 @@ module tb_eph_regs_control;
     fill_busy = 1'b1;
     command(32'(1 << CmdArm), "ARM in a fill before init");
     settle();
+  endtask
+
+  // word 0 refuses RD, WR and REFsb, and nothing else; the other words take any data
+  task automatic case_table_commands();
+    settle();
+    capture_state = CapIdle;
+    init_busy = 1'b0;
+    for (int c = 0; c < 16; c++) begin
+      bit refused = c inside {int'(CmdRd), int'(CmdWr), int'(CmdRefsb)};
+      table_write(2'd0, {22'd0, 2'd1, 1'b0, 3'd2, 4'(c)}, refused, $sformatf(
+                  "word 0 with command %0d", c));
+    end
+    table_write(2'd1, 32'(CmdRd), 1'b0, "word 1 with the RD code");
+    table_write(2'd2, 32'(CmdWr), 1'b0, "word 2 with the WR code");
+    init_busy = 1'b1;
+    table_write(2'd0, 32'(CmdMrw), 1'b1, "word 0 while init runs");
+    init_busy = 1'b0;
   endtask
 
   // every command against random status, with the status weighted toward single faults
@@ -253,6 +290,7 @@ module tb_eph_regs_control;
     wait_cycles(2);
 
     case_arm_in_init();
+    case_table_commands();
     case_random(20_000);
     for (int code = 0; code <= 10; code++) begin
       $display("code %0d: %0d", code, refusals[code]);
