@@ -16,6 +16,8 @@ module eph_ddr5_model
   localparam longint RefreshPhaseSlack = 8;
   // the init player may stretch a wait after a bank change by a few cycles
   localparam longint InitStretch = 16;
+  // tPPD is fixed by JESD79-5 and not part of the timing set
+  localparam int Tppd = 2;
 
   eph_timing_t timing = EphTimingDdr5_4800;
   int refresh_limit = 4;
@@ -474,11 +476,13 @@ module eph_ddr5_model
         count_wr++;
       end
       CmdPre: begin
+        need(t, pre_any, Tppd, "tPPD");
         if (bank_open[b]) precharge(t, b);
         pre_any = t;
         count_pre++;
       end
       CmdPreab: begin
+        need(t, pre_any, Tppd, "tPPD");
         for (int i = 0; i < NumBanks; i++) if (bank_open[i]) precharge(t, i);
         pre_any = t;
         count_preab++;
