@@ -780,6 +780,19 @@ package eph_ref_pkg;
     return 0;
   endfunction
 
+  // ARM refusal, returning the EPH_CMD_ERROR code
+  function automatic int eph_ref_arm_check(input logic [2:0] capture_state, input bit init_busy,
+                                           input bit writes_in_flight, input bit fill_busy,
+                                           input bit timing_loaded, input bit init_done,
+                                           input eph_buffer_cfg_t b, input bit ecc = 0);
+    longint slots = 2 * longint'(b.size) - (ecc ? 1 : 0);
+    if (!(capture_state inside {3'd0, 3'd4}) || init_busy || writes_in_flight || fill_busy) return 1;
+    if (!timing_loaded) return 6;
+    if (!init_done) return 7;
+    if (longint'(b.pre_count) + 1 + longint'(b.post_count) > slots) return 8;
+    return 0;
+  endfunction
+
   // staging registers, locked while armed or while init runs
   function automatic bit eph_ref_staging(input logic [11:0] addr, input bit ecc = 0);
     if (ecc && addr >= 12'h0ac && addr <= 12'h0b8 && addr[1:0] == 2'b00) return 1;

@@ -17,6 +17,8 @@
 `include "capture/irq_timing.svh"
 `include "capture/lock_cases.svh"
 `include "capture/status_pair_cases.svh"
+`include "capture/timing_rule_cases.svh"
+`include "capture/init_table_cases.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -61,5 +63,10 @@
   `EPH_TEST(cut_phase_capture_refresh)
   `EPH_TEST(late_read_index_refresh)
   `EPH_TEST(late_read_chain_limit)
+  `EPH_TEST(precharge_spacing)
+  `EPH_TEST(update_every_cycle_refresh)
+  `EPH_TEST(update_every_two_cycles_refresh)
+  `EPH_TEST(init_table_column_refused)
+  `EPH_TEST(command_refusal_order)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);
