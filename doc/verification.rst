@@ -36,9 +36,11 @@ Testbench
        phase on the ECC build.
    * - DDR5 device model
      - keeps each bank's open row and data, checks every timing of the
-       interface document, refresh per mode, the REFsb round rule and the
-       refresh deadline. Stores 40-bit beats on the ECC build, and flips or
-       sticks chosen bits of a stored beat.
+       interface document and tPPD (2 clocks between any two precharges),
+       refresh per mode, the REFsb round rule and the refresh deadline. A
+       set given by LOAD_TIMING holds from the accepted command on, also
+       against commands issued before it. Stores 40-bit beats on the ECC
+       build, and flips or sticks chosen bits of a stored beat.
    * - reference model
      - capture (ingress, loss episodes, merge order, layout, trigger,
        pointers), host ordering (global R and B order, forwarding, partial
@@ -464,6 +466,45 @@ listed in the known issues.
        table plays and in Armed, Triggered, Stopping (held by a PHY update)
        and Done, each refusal leaving STATE as it was, and an accepted
        command clearing CMD_ERROR
+     - none
+   * - precharge_spacing
+     - under the zero-loss streams with one stream at skew 512 and a host
+       read to a random row every 16 cycles for 20,000 cycles, no PRE or
+       PREab within 2 clocks of the previous one at the DFI, besides the
+       device model's tPPD check, with no loss and every read's data
+     - none
+   * - load_timing_retime
+     - an idle block with ``idle_pd`` drawn from 60 to 160, and 16
+       LOAD_TIMING commands that alternate the reset set with one of tRFC
+       298 and tRFCsb 186, each 0 to 120 cycles after a refresh or PDE at
+       the DFI: the device model holds every spacing of the new set from
+       the accepted command on, also from the refresh before it
+     - none
+   * - update_every_cycle_refresh
+     - ``refresh_limit`` 2 and ``ctrlupd_interval`` 1, for 20,000 cycles of
+       capture at 0.3 record a cycle with a host request every 30 cycles
+       (every fourth a write): the refresh debt of every bank index,
+       counted from the REF commands at the DFI against tREFI ticks from
+       the end of the init table, is never above the limit, nor is the
+       device model's. The largest latency of the reads that finished is
+       printed, with no bound, because none is stated at this setting
+     - none
+   * - update_every_two_cycles_refresh
+     - update_every_cycle_refresh with ``ctrlupd_interval`` 2
+     - none
+   * - init_table_column_refused
+     - word-0 writes of RD and WR into INIT_TABLE entries, inside and
+       beyond INIT_LEN, completing with PSLVERR and leaving the word as it
+       was, as a REFsb write does. The table PREab, ACT, MRW, PREab around
+       them then plays with no RD, WR or data phase at the DFI
+     - none
+   * - command_refusal_order
+     - RUN_INIT and ARM with several rows failing at once, from reset with
+       PHY_READY held low and with a PHY update requested, before init,
+       during the first init table and during a later one, and
+       LOAD_TIMING with every check failing and the checks taken away one
+       by one: each CMD_ERROR is the code of the first failing row, from
+       the reference model
      - none
 
 Every read service test above (refresh_requested_read to
