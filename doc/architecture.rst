@@ -1242,11 +1242,12 @@ table starts. The commands it plays are seen by the scheduler's state. Each
 played ACT, PRE, PREab and REFab is passed, in play order and at most one a
 cycle through a four-entry event FIFO, to the bank table as a bank event,
 which the queues also see. The player stalls while the FIFO is full, which
-only stretches a wait. REFsb is refused in the table at write, because a
+only stretches a wait. RD, WR and REFsb are refused in the table at write,
+because the player has no data path for a column command's data phases and a
 played REFsb would fall outside the refresh unit's rounds. When the last wait has passed and the FIFO is empty, the player
 pulses ``init_flush``, and the timing engine loads every timer with its full
 spacing, as if every command had just been issued to every bank. This is
-conservative: a played ACT, REFab or REFsb near the end of the table cannot
+conservative: a played ACT or REFab near the end of the table cannot
 be followed by an illegal scheduler command, at the cost of up to tRFC after
 the table. A table may therefore end with banks open or with a refresh.
 

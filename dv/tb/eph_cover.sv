@@ -162,7 +162,7 @@ module eph_cover
   // registers
   covergroup cg_apb with function sample(int slverr_case, int refusal, int hi_changed);
     slverr_case: coverpoint slverr_case {
-      bins unmapped = {1}; bins read_only = {2}; bins locked = {3}; bins init_refsb = {4};
+      bins unmapped = {1}; bins read_only = {2}; bins locked = {3}; bins init_refused = {4};
       bins command = {5};
     }
     refusal: coverpoint refusal {
@@ -518,7 +518,7 @@ module eph_cover
 
     if (pslverr) begin
       if (pwrite && paddr == RegCmd) slverr_case = 5;
-      else if (pwrite && paddr >= 12'h400 && paddr[3:2] == 0 && pwdata[3:0] == CmdRefsb)
+      else if (pwrite && paddr >= 12'h400 && paddr[3:2] == 0 && pwdata[3:0] inside {CmdRd, CmdWr, CmdRefsb})
         slverr_case = 4;
       else if (pwrite && (paddr inside {[12'h040 : 12'h0a4]} || paddr >= 12'h400)) slverr_case = 3;
       else if (pwrite && (paddr inside {RegId, RegState, RegCmdError} || paddr inside {[12'h100 : 12'h184]}))
