@@ -465,6 +465,55 @@ listed in the known issues.
        and Done, each refusal leaving STATE as it was, and an accepted
        command clearing CMD_ERROR
      - none
+   * - batch_read_row_wait
+     - tRCD 120 clocks (tRAS 120, tRC 159) and ``batch_count`` 1, host
+       writes streaming to open rows of bank groups 0 to 3 and single reads
+       to new rows of the others: no assertion fires while a Read phase
+       waits for its read's row with writes queued, every read returns the
+       DRAM line and every write lands. Fails unless a Read phase was idle
+       25 cycles with writes queued
+     - Read phase idle for tRCD
+   * - urgent_owner_long_wait
+     - tRCD 120 clocks, tREFI 65,535 clocks and ``refresh_limit`` 8. A PHY
+       update holds the scheduler while a write, a read, a write and a read
+       are accepted 40 cycles apart, and ends 4,600 cycles after the first.
+       All four must have waited past 4,095 cycles, the first ACT after the
+       update goes to the first write's bank, no assertion fires, and the
+       data is correct
+     - urgent owner past 4,095 cycles
+   * - update_read_phase_idle
+     - ``wm_high`` 31, ``wm_low`` 1, ``phyupd_limit`` 2,506, the zero-loss
+       streams, a host read every 16 cycles and an update of 128 cycles
+       every 3,000 for 36,000 cycles: no assertion fires, no loss, exact
+       order, every read correct. Fails unless a REFsb of capture's index
+       came while an update was prepared
+     - update's phase followed by capture's REFsb
+   * - urgent_capture_writes
+     - ``age_cap`` 88, ``capture_age_cap`` 84 and ``batch_time`` 64, the
+       zero-loss streams, a host read every 16 cycles and a full or partial
+       host line write every 24, for 24,000 cycles: no assertion fires, no
+       loss, exact order, reads and written lines correct. Fails unless a
+       host write issued after waiting ``age_cap`` cycles
+     - urgent host writes among capture writes
+   * - capture_refresh_update_prepare
+     - the zero-loss streams with skews up to 256, a host read every 16
+       cycles, a host write every 64, and PHY updates of 1 to 200 cycles,
+       half of them at random times and half when only capture's index is
+       left in the round at ``refresh_limit`` - 1, for 60,000 cycles. No
+       REFsb of capture's index below the limit may be requested while an
+       update is prepared, no assertion fires, no loss, exact order, data
+       correct. The count of updates requested in that refresh state is
+       printed, and the test fails if it is zero
+     - update request with only capture's index owed
+   * - near_late_other_refresh
+     - tREFI drawn from 900 to 2,400 clocks and ``refresh_limit`` from 2 to
+       8, the zero-loss streams with skews up to 300, a host read every 16
+       cycles and a host write every 61, for 60,000 cycles: no assertion
+       fires, no loss, exact order, data correct. The REFsb requests of
+       other indices below the limit while capture's own REFsb is forced
+       and a host read has waited 802 cycles are printed. Fails unless that
+       forced state met such a read
+     - forced own REFsb with a near-late read
 
 Every read service test above (refresh_requested_read to
 cut_phase_capture_refresh) also runs the zero-loss streams with one stream at skew 512, and checks no
@@ -1042,6 +1091,12 @@ then compare DRAM codeword by codeword.
        cleared) with seven clearing writes swept over that cycle, a write of
        ``ce_threshold`` down to the count raising ``irq`` in the next cycle,
        and FILL_DONE of a one-line fill swept over its last data phase
+   * - ecc_prep_empty_batch
+     - random_traffic with the scrub running over 4,096 lines and read
+       upsets: a Prep phase whose batch shows empty must leave Prep within
+       4 cycles, no assertion fires (the idle bound included), every read
+       and written line is correct and every upset is corrected. Fails
+       unless some Prep phase formed an empty batch
 
 reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that

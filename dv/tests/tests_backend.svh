@@ -16,6 +16,7 @@
 `include "backend/counter_cases.svh"
 `include "backend/writes_busy.svh"
 `include "backend/power_spacing_cases.svh"
+`include "backend/schedule_rule_cases.svh"
 
   `EPH_TEST(model_selftest)
   `EPH_TEST(register_smoke)
@@ -55,3 +56,5 @@
   `EPH_TEST(counter_clear)
   `EPH_TEST(power_spacing_holds)
   `EPH_TEST(power_spacing_model_check)
+  `EPH_TEST(batch_read_row_wait)
+  `EPH_TEST(urgent_owner_long_wait)

@@ -17,6 +17,7 @@
 `include "capture/irq_timing.svh"
 `include "capture/lock_cases.svh"
 `include "capture/status_pair_cases.svh"
+`include "capture/refresh_rule_cases.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -61,5 +62,9 @@
   `EPH_TEST(cut_phase_capture_refresh)
   `EPH_TEST(late_read_index_refresh)
   `EPH_TEST(late_read_chain_limit)
+  `EPH_TEST(update_read_phase_idle)
+  `EPH_TEST(urgent_capture_writes)
+  `EPH_TEST(capture_refresh_update_prepare)
+  `EPH_TEST(near_late_other_refresh)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);

@@ -16,6 +16,7 @@
 `include "ecc/status_pair_cases.svh"
 `include "ecc/rmw_capture_hold.svh"
 `include "ecc/scrub_lookup_cases.svh"
+`include "ecc/prep_cases.svh"
 
   `EPH_TEST(ecc_registers)
   `EPH_TEST(ecc_host_corrected)
@@ -83,3 +84,4 @@
   `EPH_TEST(ecc_rmw_capture_hold)
   `EPH_TEST(scrub_write_in_lookup)
   `EPH_TEST(scrub_capture_in_lookup)
+  `EPH_TEST(ecc_prep_empty_batch)

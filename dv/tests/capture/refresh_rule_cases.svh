@@ -1,0 +1,239 @@
+  // host lines written under capture, each line once, above the lines that the host reads
+  localparam longint RrWriteBase = 64'h50_0000;
+
+  eph_axi_txn rr_reads[$];
+  eph_axi_txn rr_writes[$];
+  logic [LineBits-1:0] rr_written[longint];
+  longint rr_next_line = RrWriteBase;
+  bit rr_running = 0;
+
+  // the zero-loss streams with skews drawn up to skew_max, into a buffer below row 64
+  task automatic rr_start(input int skew_max);
+    cap_bring_up(cap_buffer(0, 64'h2_0000, 0, 0));
+    u_streams.keep_log = 0;
+    for (int s = 0; s < CFG.num_streams; s++) begin
+      u_streams.configure(s, ZeroLossRate, $urandom_range(skew_max), ZeroLossBurst, ZeroLossGap);
+      u_streams.gap_left[s] = 1 + $urandom_range(ZeroLossGap + ZeroLossBurst - 1);
+      u_streams.random_flags = 1;
+    end
+    cap_arm_ok();
+    wait_cycles(8);
+    u_streams.start();
+    rr_running = 1;
+  endtask
+
+  // a read of 64 bytes every 16 cycles, and a full or partial line write every write_interval cycles
+  task automatic rr_host_load(input int write_interval);
+    fork
+      while (rr_running) begin
+        longint burst = 64'h2_0000 + $urandom_range(64'h3f_ffff);
+        eph_axi_txn t = u_axi.new_read($urandom_range(15), AddrWidth'(64 * burst), 1);
+        cap_preset_lines(burst, 1);
+        u_axi.start_read(t);
+        rr_reads.push_back(t);
+        wait_cycles(HostReadInterval);
+      end
+      while (rr_running && write_interval > 0) begin
+        longint burst = rr_next_line;
+        logic [LineBits-1:0] line = random_line();
+        logic [LineBytes-1:0] strobes = $urandom_range(1) ? '1 : random_strobes();
+        eph_axi_txn t;
+        rr_next_line += 1 + $urandom_range(300);
+        rr_written[burst] = merge_line(dram_read_line(eph_burst_addr_t'(burst)), line, strobes);
+        start_line_write($urandom_range(15), eph_burst_addr_t'(burst), line, strobes, t);
+        rr_writes.push_back(t);
+        wait_cycles(write_interval);
+      end
+    join_none
+  endtask
+
+  // streams stopped, capture disarmed, and every record, read and write checked
+  task automatic rr_stop();
+    eph_ref_pkg::eph_ref_capture capture;
+    rr_running = 0;
+    cap_wait_all(rr_reads);
+    cap_wait_all(rr_writes);
+    capture_load_stop(capture);
+    cap_expect_no_markers(capture);
+    cap_check_reads(rr_reads);
+    foreach (rr_writes[i])
+      cap_expect(rr_writes[i].bresp == RespOkay, $sformatf("write at %09h response %0d", rr_writes[i].addr,
+                                                           rr_writes[i].bresp));
+    foreach (rr_written[b])
+      cap_expect(dram_read_line(eph_burst_addr_t'(b)) === rr_written[b],
+                 $sformatf("host line %07h differs in DRAM", b));
+    $display("%s: %0d host reads, %0d host writes, %0d records stored", test_name, rr_reads.size(), rr_writes.size(),
+             capture.stored);
+  endtask
+
+  // new REFsb requests, with the device's debt of their index when raised
+  bit rr_ref_before = 0;
+  eph_ref_req_t rr_req_before;
+  bit rr_prepare_before = 0;
+  bit rr_phyupd_before = 0;
+  int rr_owed_at_update = 0;
+  int rr_updates = 0;
+  int rr_prepared_requests = 0;
+  int rr_update_refsb = 0;
+  bit rr_update_refsb_seen = 0;
+  int rr_forced_late = 0;
+  int rr_late_requests = 0;
+  bit rr_forced_late_before = 0;
+
+  function automatic bit rr_new_refsb();
+    return probe_ref_valid && !probe_ref_req.all && (!rr_ref_before || probe_ref_req != rr_req_before);
+  endfunction
+
+  function automatic bit rr_below_limit();
+    return u_phy.u_device.debt[probe_ref_req.index] < int'(cfg_policy.refresh_limit);
+  endfunction
+
+  // the oldest host read still without its RD, by its AR handshake
+  function automatic longint rr_oldest_wait();
+    longint oldest = 0;
+    for (int i = rr_reads.size() - 1; i >= 0 && cycle - rr_reads[i].accept_cycle < 4000; i--) begin
+      if (rr_reads[i].accept_cycle < 0 || rr_reads[i].first_data_cycle >= 0) continue;
+      if (rs_rd_of(rr_reads[i]) >= 0) continue;
+      if (cycle - rr_reads[i].accept_cycle > oldest) oldest = cycle - rr_reads[i].accept_cycle;
+    end
+    return oldest;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rr_running) begin
+      // update requests that find capture's index the only one left in the round at refresh_limit - 1
+      if (dfi_phyupd_req && !rr_phyupd_before) begin
+        rr_updates++;
+        rr_update_refsb_seen = 0;
+        if (capture_index >= 0 && u_phy.u_device.debt[capture_index] == int'(cfg_policy.refresh_limit) - 1 &&
+            ls_owed()) begin
+          rr_owed_at_update++;
+          if (rr_owed_at_update <= 5)
+            $display("%s: update requested in cycle %0d with only capture's index %0d left in the round, debt %0d",
+                     test_name, cycle, capture_index, u_phy.u_device.debt[capture_index]);
+        end
+      end
+
+      // a REFsb of capture's index on the DFI while an update is prepared
+      if (probe_update_prepare && !rr_update_refsb_seen)
+        for (int p = 0; p < DfiPhases; p++)
+          if (eph_cmd_e'(dut_cmd[p]) == CmdRefsb && int'(dut_bank[p]) == capture_index) begin
+            rr_update_refsb++;
+            rr_update_refsb_seen = 1;
+          end
+
+      if (rr_new_refsb() && int'(probe_ref_req.index) == capture_index && rr_below_limit() &&
+          probe_update_prepare && rr_prepare_before) begin
+        rr_prepared_requests++;
+        $display("%s: REFsb of capture's index %0d requested in cycle %0d at debt %0d while an update is prepared",
+                 test_name, probe_ref_req.index, cycle, u_phy.u_device.debt[probe_ref_req.index]);
+      end
+
+      // capture's own request forced while a host read has waited 802 cycles, and the other requests then
+      if (probe_own_state == eph_sched_pkg::OwnForced && rr_oldest_wait() >= 802) begin
+        if (!rr_forced_late_before) rr_forced_late++;
+        rr_forced_late_before = 1;
+        if (rr_new_refsb() && int'(probe_ref_req.index) != capture_index && rr_below_limit()) begin
+          rr_late_requests++;
+          $display("%s: REFsb of index %0d requested in cycle %0d at debt %0d of %0d, a host read waiting %0d cycles",
+                   test_name, probe_ref_req.index, cycle, u_phy.u_device.debt[probe_ref_req.index],
+                   cfg_policy.refresh_limit, rr_oldest_wait());
+        end
+      end else rr_forced_late_before = 0;
+    end
+    rr_ref_before = probe_ref_valid;
+    rr_req_before = probe_ref_req;
+    rr_prepare_before = probe_update_prepare;
+    rr_phyupd_before = dfi_phyupd_req;
+  end
+
+  // wm_high 31, wm_low 1 and phyupd_limit 2,506 under the zero-loss load, with an update every 3,000
+  // cycles. A REFsb of capture's index after the update's read phase holds the queued writes for tRFCsb.
+  task automatic test_update_read_phase_idle();
+    localparam longint Cycles = 36_000;
+    longint start;
+
+    set_watchdog(Cycles + 200_000);
+    cfg_policy.wm_high = 7'd31;
+    cfg_policy.wm_low = 7'd1;
+    cfg_policy.phyupd_limit = 12'd2506;
+    rr_start(ZeroLossSkew);
+    rr_host_load(0);
+    start = cycle;
+    while (cycle - start < Cycles) begin
+      wait_cycles(3000);
+      phy_update(RsUpdateHold, int'(cfg_policy.phyupd_limit));
+    end
+    rr_stop();
+    $display("update_read_phase_idle: %0d updates, %0d of them with a REFsb of capture's index while prepared",
+             rr_updates, rr_update_refsb);
+    cap_expect(rr_update_refsb > 0, "no REFsb of capture's index came while an update was prepared");
+  endtask
+
+  // age_cap 88 and capture_age_cap 84 (batch_time 64 to stay below age_cap) under the zero-loss load with
+  // host writes, so that urgent host writes and capture writes past capture_age_cap issue together
+  task automatic test_urgent_capture_writes();
+    localparam longint Cycles = 24_000;
+    int urgent_writes = 0;
+
+    set_watchdog(Cycles + 200_000);
+    cfg_policy.age_cap = 12'd88;
+    cfg_policy.capture_age_cap = 12'd84;
+    cfg_policy.batch_time = 16'd64;
+    rr_start(ZeroLossSkew);
+    rr_host_load(24);
+    wait_cycles(int'(Cycles));
+    rr_stop();
+
+    foreach (rr_writes[i]) begin
+      eph_dram_addr_t d = map_burst(eph_burst_addr_t'(rr_writes[i].addr >> 6), cfg_hash);
+      int index = find_command(4 * rr_writes[i].accept_cycle, CmdWr, int'(d.bg), int'(d.bank), int'(d.row),
+                               int'(d.col));
+      if (index >= 0 && command_time(index) / 4 - rr_writes[i].accept_cycle >= longint'(cfg_policy.age_cap))
+        urgent_writes++;
+    end
+    $display("urgent_capture_writes: %0d host writes issued after waiting age_cap cycles or more", urgent_writes);
+    cap_expect(urgent_writes > 0, "no host write became urgent");
+  endtask
+
+  // PHY updates of 1 to 200 cycles at random times, and at moments when only capture's index is left in
+  // the round at refresh_limit - 1, under the zero-loss streams with skews up to 256 and host writes
+  task automatic test_capture_refresh_update_prepare();
+    localparam longint Cycles = 60_000;
+    longint start;
+
+    set_watchdog(Cycles + 200_000);
+    rr_start(256);
+    rr_host_load(64);
+    start = cycle;
+    while (cycle - start < Cycles) begin
+      longint next_update = cycle + 300 + $urandom_range(2700);
+      bit aim = $urandom_range(1);
+      while (cycle < next_update && !(aim && ls_owed())) @(posedge clk);
+      phy_update(1 + $urandom_range(199), int'(cfg_policy.phyupd_limit));
+      wait_cycles(200);
+    end
+    rr_stop();
+    $display("capture_refresh_update_prepare: %0d updates, %0d requested with only capture's index left in the round at refresh_limit - 1, %0d REFsb of capture's index below the limit requested while prepared",
+             rr_updates, rr_owed_at_update, rr_prepared_requests);
+    cap_expect(rr_owed_at_update > 0, "no update was requested with only capture's index left at refresh_limit - 1");
+    cap_expect(rr_prepared_requests == 0, $sformatf("%0d REFsb of capture's index below the limit requested while an update was prepared",
+                                                   rr_prepared_requests));
+  endtask
+
+  // tREFI and refresh_limit drawn from 900 to 2,400 clocks and 2 to 8, with skews up to 300 and a host
+  // write every 61 cycles, so that host reads wait 802 cycles while capture's own REFsb is forced
+  task automatic test_near_late_other_refresh();
+    localparam longint Cycles = 60_000;
+
+    set_watchdog(Cycles + 200_000);
+    cfg_timing.trefi = 16'($urandom_range(900, 2400));
+    cfg_policy.refresh_limit = 4'($urandom_range(2, 8));
+    rr_start(300);
+    rr_host_load(61);
+    wait_cycles(int'(Cycles));
+    rr_stop();
+    $display("near_late_other_refresh: tREFI %0d, refresh_limit %0d, %0d times capture's REFsb forced with a host read waiting 802 cycles, %0d REFsb of another index below the limit requested then",
+             cfg_timing.trefi, cfg_policy.refresh_limit, rr_forced_late, rr_late_requests);
+    cap_expect(rr_forced_late > 0, "capture's REFsb was never forced while a host read had waited 802 cycles");
+  endtask
