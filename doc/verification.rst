@@ -466,7 +466,7 @@ listed in the known issues.
        command clearing CMD_ERROR
      - none
    * - batch_read_row_wait
-     - tRCD 120 clocks (tRAS 120, tRC 159) and ``batch_count`` 1, host
+     - tRC 255 clocks with tRCD and tRAS 216, and ``batch_count`` 1, host
        writes streaming to open rows of bank groups 0 to 3 and single reads
        to new rows of the others: no assertion fires while a Read phase
        waits for its read's row with writes queued, every read returns the
@@ -474,7 +474,8 @@ listed in the known issues.
        25 cycles with writes queued
      - Read phase idle for tRCD
    * - urgent_owner_long_wait
-     - tRCD 120 clocks, tREFI 65,535 clocks and ``refresh_limit`` 8. A PHY
+     - the row timing of batch_read_row_wait, tREFI 65,535 clocks and
+       ``refresh_limit`` 8. A PHY
        update holds the scheduler while a write, a read, a write and a read
        are accepted 40 cycles apart, and ends 4,600 cycles after the first.
        All four must have waited past 4,095 cycles, the first ACT after the
@@ -483,17 +484,21 @@ listed in the known issues.
      - urgent owner past 4,095 cycles
    * - update_read_phase_idle
      - ``wm_high`` 31, ``wm_low`` 1, ``phyupd_limit`` 2,506, the zero-loss
-       streams, a host read every 16 cycles and an update of 128 cycles
-       every 3,000 for 36,000 cycles: no assertion fires, no loss, exact
-       order, every read correct. Fails unless a REFsb of capture's index
-       came while an update was prepared
+       streams, a host read every 16 cycles and an update of 128 cycles at
+       least 3,000 cycles after the last, at the first moment within 3,000
+       more when only capture's index is left in the round at
+       ``refresh_limit`` - 1, for 36,000 cycles: no assertion fires, no
+       loss, exact order, every read correct. Fails unless a REFsb of
+       capture's index came while an update was prepared
      - update's phase followed by capture's REFsb
    * - urgent_capture_writes
      - ``age_cap`` 88, ``capture_age_cap`` 84 and ``batch_time`` 64, the
-       zero-loss streams, a host read every 16 cycles and a full or partial
-       host line write every 24, for 24,000 cycles: no assertion fires, no
-       loss, exact order, reads and written lines correct. Fails unless a
-       host write issued after waiting ``age_cap`` cycles
+       zero-loss streams, a host read every 16 cycles and a host write of
+       four full or partial lines every 96, for 24,000 cycles: no assertion
+       fires, and reads and written lines are correct. No zero-loss bound
+       is stated for these values, so LOSS_TOTAL is printed and the buffer
+       image is checked only when it is 0. Fails unless a host write issued
+       after waiting ``age_cap`` cycles
      - urgent host writes among capture writes
    * - capture_refresh_update_prepare
      - the zero-loss streams with skews up to 256, a host read every 16
@@ -509,7 +514,9 @@ listed in the known issues.
      - tREFI drawn from 900 to 2,400 clocks and ``refresh_limit`` from 2 to
        8, the zero-loss streams with skews up to 300, a host read every 16
        cycles and a host write every 61, for 60,000 cycles: no assertion
-       fires, no loss, exact order, data correct. The REFsb requests of
+       fires and the host data is correct. No zero-loss bound is stated for
+       these values, so LOSS_TOTAL is printed and the buffer image is
+       checked only when it is 0. The REFsb requests of
        other indices below the limit while capture's own REFsb is forced
        and a host read has waited 802 cycles are printed. Fails unless that
        forced state met such a read

@@ -1,9 +1,9 @@
-  // reset timing with tRCD at 120 clocks, and tRAS and tRC as large as LOAD_TIMING then needs
+  // reset timing with tRC at its largest and tRCD and tRAS as large as LOAD_TIMING then takes
   function automatic eph_timing_t slow_row_timing();
     eph_timing_t timing = EphTimingDdr5_4800;
-    timing.trcd = 8'd120;
-    timing.tras = 8'd120;
-    timing.trc = 8'd159;
+    timing.trcd = 8'd216;
+    timing.tras = 8'd216;
+    timing.trc = 8'd255;
     return timing;
   endfunction
 

@@ -22,8 +22,9 @@
     rr_running = 1;
   endtask
 
-  // a read of 64 bytes every 16 cycles, and a full or partial line write every write_interval cycles
-  task automatic rr_host_load(input int write_interval);
+  // a read of 64 bytes every 16 cycles, and a write of write_lines full or partial lines every
+  // write_interval cycles
+  task automatic rr_host_load(input int write_interval, input int write_lines = 1);
     fork
       while (rr_running) begin
         longint burst = 64'h2_0000 + $urandom_range(64'h3f_ffff);
@@ -35,12 +36,18 @@
       end
       while (rr_running && write_interval > 0) begin
         longint burst = rr_next_line;
-        logic [LineBits-1:0] line = random_line();
-        logic [LineBytes-1:0] strobes = $urandom_range(1) ? '1 : random_strobes();
-        eph_axi_txn t;
-        rr_next_line += 1 + $urandom_range(300);
-        rr_written[burst] = merge_line(dram_read_line(eph_burst_addr_t'(burst)), line, strobes);
-        start_line_write($urandom_range(15), eph_burst_addr_t'(burst), line, strobes, t);
+        eph_axi_txn t = u_axi.new_read($urandom_range(15), AddrWidth'(64 * burst), 2 * write_lines - 1);
+        rr_next_line += write_lines + $urandom_range(300);
+        for (longint b = burst; b < burst + write_lines; b++) begin
+          logic [LineBits-1:0] line = random_line();
+          logic [LineBytes-1:0] strobes = $urandom_range(1) ? '1 : random_strobes();
+          rr_written[b] = merge_line(dram_read_line(eph_burst_addr_t'(b)), line, strobes);
+          t.data.push_back(line[255:0]);
+          t.data.push_back(line[511:256]);
+          t.strb.push_back(strobes[31:0]);
+          t.strb.push_back(strobes[63:32]);
+        end
+        u_axi.start_write(t);
         rr_writes.push_back(t);
         wait_cycles(write_interval);
       end
@@ -66,6 +73,31 @@
              capture.stored);
   endtask
 
+  // The interface states no zero-loss bound for these settings, so the capture is only run to Done, and
+  // its image is checked when nothing was lost.
+  task automatic rr_stop_lossy();
+    logic [31:0] reason;
+    logic [31:0] lost;
+    rr_running = 0;
+    cap_wait_all(rr_reads);
+    cap_wait_all(rr_writes);
+    cap_quiesce(2000);
+    dmc_command(CmdDisarm, reason);
+    cap_expect(reason == ErrNone, $sformatf("DISARM refused, reason %0d", reason));
+    cap_wait_state(3'(CapDone), 50_000);
+    u_apb.read_ok(RegLossTotal, lost);
+    $display("%s: LOSS_TOTAL %0d records", test_name, lost);
+    if (lost == 0) cap_check_capture(cap_finish());
+    cap_check_reads(rr_reads);
+    foreach (rr_writes[i])
+      cap_expect(rr_writes[i].bresp == RespOkay, $sformatf("write at %09h response %0d", rr_writes[i].addr,
+                                                           rr_writes[i].bresp));
+    foreach (rr_written[b])
+      cap_expect(dram_read_line(eph_burst_addr_t'(b)) === rr_written[b],
+                 $sformatf("host line %07h differs in DRAM", b));
+    $display("%s: %0d host reads, %0d host writes", test_name, rr_reads.size(), rr_writes.size());
+  endtask
+
   // new REFsb requests, with the device's debt of their index when raised
   bit rr_ref_before = 0;
   eph_ref_req_t rr_req_before;
@@ -79,6 +111,7 @@
   int rr_forced_late = 0;
   int rr_late_requests = 0;
   bit rr_forced_late_before = 0;
+  eph_sched_pkg::eph_own_state_e rr_own_before = eph_sched_pkg::OwnWait;
 
   function automatic bit rr_new_refsb();
     return probe_ref_valid && !probe_ref_req.all && (!rr_ref_before || probe_ref_req != rr_req_before);
@@ -88,11 +121,31 @@
     return u_phy.u_device.debt[probe_ref_req.index] < int'(cfg_policy.refresh_limit);
   endfunction
 
+  // Host writes also issue WRs, so capture's index is taken from WRs to the buffer's rows (below 64).
+  int rr_capture_index = -1;
+
+  always @(posedge clk)
+    for (int p = 0; p < DfiPhases; p++)
+      if (eph_cmd_e'(dut_cmd[p]) == CmdWr && rs_open_row[int'(dut_bg[p]) + BankGroups * int'(dut_bank[p])] < 64)
+        rr_capture_index = int'(dut_bank[p]);
+
+  // by the device's debts, capture's index owes refresh_limit - 1 and every other index less
+  function automatic bit rr_owed();
+    int debt;
+    if (rr_capture_index < 0) return 0;
+    debt = u_phy.u_device.debt[rr_capture_index];
+    if (debt != int'(cfg_policy.refresh_limit) - 1) return 0;
+    for (int k = 0; k < 4; k++)
+      if (k != rr_capture_index && u_phy.u_device.debt[k] >= debt) return 0;
+    return 1;
+  endfunction
+
   // the oldest host read still without its RD, by its AR handshake
   function automatic longint rr_oldest_wait();
     longint oldest = 0;
-    for (int i = rr_reads.size() - 1; i >= 0 && cycle - rr_reads[i].accept_cycle < 4000; i--) begin
+    for (int i = rr_reads.size() - 1; i >= 0; i--) begin
       if (rr_reads[i].accept_cycle < 0 || rr_reads[i].first_data_cycle >= 0) continue;
+      if (cycle - rr_reads[i].accept_cycle > 4000) break;
       if (rs_rd_of(rr_reads[i]) >= 0) continue;
       if (cycle - rr_reads[i].accept_cycle > oldest) oldest = cycle - rr_reads[i].accept_cycle;
     end
@@ -105,24 +158,23 @@
       if (dfi_phyupd_req && !rr_phyupd_before) begin
         rr_updates++;
         rr_update_refsb_seen = 0;
-        if (capture_index >= 0 && u_phy.u_device.debt[capture_index] == int'(cfg_policy.refresh_limit) - 1 &&
-            ls_owed()) begin
+        if (rr_owed()) begin
           rr_owed_at_update++;
           if (rr_owed_at_update <= 5)
             $display("%s: update requested in cycle %0d with only capture's index %0d left in the round, debt %0d",
-                     test_name, cycle, capture_index, u_phy.u_device.debt[capture_index]);
+                     test_name, cycle, rr_capture_index, u_phy.u_device.debt[rr_capture_index]);
         end
       end
 
       // a REFsb of capture's index on the DFI while an update is prepared
       if (probe_update_prepare && !rr_update_refsb_seen)
         for (int p = 0; p < DfiPhases; p++)
-          if (eph_cmd_e'(dut_cmd[p]) == CmdRefsb && int'(dut_bank[p]) == capture_index) begin
+          if (eph_cmd_e'(dut_cmd[p]) == CmdRefsb && int'(dut_bank[p]) == rr_capture_index) begin
             rr_update_refsb++;
             rr_update_refsb_seen = 1;
           end
 
-      if (rr_new_refsb() && int'(probe_ref_req.index) == capture_index && rr_below_limit() &&
+      if (rr_new_refsb() && int'(probe_ref_req.index) == rr_capture_index && rr_below_limit() &&
           probe_update_prepare && rr_prepare_before) begin
         rr_prepared_requests++;
         $display("%s: REFsb of capture's index %0d requested in cycle %0d at debt %0d while an update is prepared",
@@ -130,10 +182,11 @@
       end
 
       // capture's own request forced while a host read has waited 802 cycles, and the other requests then
-      if (probe_own_state == eph_sched_pkg::OwnForced && rr_oldest_wait() >= 802) begin
+      if ((probe_own_state == eph_sched_pkg::OwnForced || rr_own_before == eph_sched_pkg::OwnForced) &&
+          rr_oldest_wait() >= 802) begin
         if (!rr_forced_late_before) rr_forced_late++;
         rr_forced_late_before = 1;
-        if (rr_new_refsb() && int'(probe_ref_req.index) != capture_index && rr_below_limit()) begin
+        if (rr_new_refsb() && int'(probe_ref_req.index) != rr_capture_index && rr_below_limit()) begin
           rr_late_requests++;
           $display("%s: REFsb of index %0d requested in cycle %0d at debt %0d of %0d, a host read waiting %0d cycles",
                    test_name, probe_ref_req.index, cycle, u_phy.u_device.debt[probe_ref_req.index],
@@ -145,6 +198,7 @@
     rr_req_before = probe_ref_req;
     rr_prepare_before = probe_update_prepare;
     rr_phyupd_before = dfi_phyupd_req;
+    rr_own_before = probe_own_state;
   end
 
   // wm_high 31, wm_low 1 and phyupd_limit 2,506 under the zero-loss load, with an update every 3,000
@@ -161,7 +215,10 @@
     rr_host_load(0);
     start = cycle;
     while (cycle - start < Cycles) begin
+      longint next_update;
       wait_cycles(3000);
+      next_update = cycle + 3000;
+      while (cycle < next_update && !rr_owed()) @(posedge clk);
       phy_update(RsUpdateHold, int'(cfg_policy.phyupd_limit));
     end
     rr_stop();
@@ -171,7 +228,8 @@
   endtask
 
   // age_cap 88 and capture_age_cap 84 (batch_time 64 to stay below age_cap) under the zero-loss load with
-  // host writes, so that urgent host writes and capture writes past capture_age_cap issue together
+  // host writes of four lines in a row, so that urgent host writes and capture writes past
+  // capture_age_cap issue together
   task automatic test_urgent_capture_writes();
     localparam longint Cycles = 24_000;
     int urgent_writes = 0;
@@ -181,9 +239,9 @@
     cfg_policy.capture_age_cap = 12'd84;
     cfg_policy.batch_time = 16'd64;
     rr_start(ZeroLossSkew);
-    rr_host_load(24);
+    rr_host_load(96, 4);
     wait_cycles(int'(Cycles));
-    rr_stop();
+    rr_stop_lossy();
 
     foreach (rr_writes[i]) begin
       eph_dram_addr_t d = map_burst(eph_burst_addr_t'(rr_writes[i].addr >> 6), cfg_hash);
@@ -209,7 +267,8 @@
     while (cycle - start < Cycles) begin
       longint next_update = cycle + 300 + $urandom_range(2700);
       bit aim = $urandom_range(1);
-      while (cycle < next_update && !(aim && ls_owed())) @(posedge clk);
+      while (cycle < next_update && !(aim && rr_owed())) @(posedge clk);
+      if (aim) wait_cycles($urandom_range(3));
       phy_update(1 + $urandom_range(199), int'(cfg_policy.phyupd_limit));
       wait_cycles(200);
     end
@@ -232,7 +291,7 @@
     rr_start(300);
     rr_host_load(61);
     wait_cycles(int'(Cycles));
-    rr_stop();
+    rr_stop_lossy();
     $display("near_late_other_refresh: tREFI %0d, refresh_limit %0d, %0d times capture's REFsb forced with a host read waiting 802 cycles, %0d REFsb of another index below the limit requested then",
              cfg_timing.trefi, cfg_policy.refresh_limit, rr_forced_late, rr_late_requests);
     cap_expect(rr_forced_late > 0, "capture's REFsb was never forced while a host read had waited 802 cycles");

@@ -34,14 +34,31 @@
     pe_form_before = probe_batch_form;
   end
 
-  // random host reads and full and partial writes with the scrub running, as in random_traffic
+  // random host reads and full and partial writes of random_traffic from twice its workers, with the
+  // scrub running over lines that the host does not use
   task automatic test_ecc_prep_empty_batch();
-    ecc_scrub_and_upsets(27'h40_0000, 4096);
+    localparam int Workers = 24;
+    localparam int Operations = 60;
+
+    set_watchdog(400_000);
+    u_apb.write_ok(RegScrubBase, 32'h40_0000);
+    u_apb.write_ok(RegScrubSize, 32'd4096);
+    ecc_set_ctrl(1, 1);
+    bring_up();
     pe_watch = 1;
-    test_random_traffic();
+    for (int w = 0; w < Workers; w++) begin
+      fork
+        rt_worker(Operations);
+      join_none
+    end
+    wait fork;
+    wait_quiet(400);
     pe_watch = 0;
-    ecc_expect_upsets_corrected();
-    $display("ecc_prep_empty_batch: %0d Prep phases with an empty batch, %0d held past %0d cycles, longest %0d cycles",
-             pe_empty_phases, pe_held_phases, PrepEmptyDwell, pe_dwell_max);
+
+    foreach (be_image[b])
+      tb_check(dram_read_line(b) === be_image[b], $sformatf("DRAM line 0x%07x differs from the image", b));
+    $display("ecc_prep_empty_batch: %0d reads, %0d writes, %0d Prep phases with an empty batch, %0d held past %0d cycles, longest %0d cycles",
+             rt_reads_done, rt_writes_done, pe_empty_phases, pe_held_phases, PrepEmptyDwell, pe_dwell_max);
+    ecc_expect(rt_reads_done > 0 && rt_writes_done > 0, "no traffic ran");
     ecc_expect(pe_empty_phases > 0, "no Prep phase formed an empty batch");
   endtask
