@@ -1099,11 +1099,12 @@ then compare DRAM codeword by codeword.
        ``ce_threshold`` down to the count raising ``irq`` in the next cycle,
        and FILL_DONE of a one-line fill swept over its last data phase
    * - ecc_prep_empty_batch
-     - random_traffic with the scrub running over 4,096 lines and read
-       upsets: a Prep phase whose batch shows empty must leave Prep within
-       4 cycles, no assertion fires (the idle bound included), every read
-       and written line is correct and every upset is corrected. Fails
-       unless some Prep phase formed an empty batch
+     - the random reads and full and partial writes of random_traffic from
+       24 workers of 60 operations, with the scrub running over 4,096 lines
+       that the host does not use: a Prep phase whose batch shows empty
+       must leave Prep within 4 cycles, no assertion fires (the idle bound
+       included), and every read and written line is correct. Fails unless
+       some Prep phase formed an empty batch
 
 reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that
