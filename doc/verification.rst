@@ -1100,8 +1100,9 @@ then compare DRAM codeword by codeword.
        and FILL_DONE of a one-line fill swept over its last data phase
    * - ecc_prep_empty_batch
      - the random reads and full and partial writes of random_traffic from
-       24 workers of 60 operations, with the scrub running over 4,096 lines
-       that the host does not use: a Prep phase whose batch shows empty
+       12 workers and partial line writes from 12 more, 60 operations each,
+       with the scrub running over 4,096 lines that the host does not use:
+       a Prep phase whose batch shows empty
        must leave Prep within 4 cycles, no assertion fires (the idle bound
        included), and every read and written line is correct. Fails unless
        some Prep phase formed an empty batch

@@ -34,8 +34,34 @@
     pe_form_before = probe_batch_form;
   end
 
-  // random host reads and full and partial writes of random_traffic from twice its workers, with the
-  // scrub running over lines that the host does not use
+  // partial line writes alone, each a read-modify-write on this build
+  task automatic pe_partial_writer(input int operations);
+    for (int n = 0; n < operations; n++) begin
+      eph_burst_addr_t b;
+      logic [LineBits-1:0] line = random_line();
+      logic [LineBytes-1:0] strobes = {$urandom, $urandom} & ~64'(1);
+      eph_axi_txn t;
+      int tries = 0;
+      do begin
+        b = rt_address();
+        tries++;
+      end while (!rt_free(b, 1) && tries < 50);
+      if (tries >= 50) begin
+        wait_cycles(4);
+        continue;
+      end
+      be_write_busy[b] = be_write_busy.exists(b) ? be_write_busy[b] + 1 : 1;
+      start_line_write($urandom_range(15), b, line, strobes, t);
+      wait_done(t);
+      tb_check(t.bresp == RespOkay, $sformatf("write at 0x%09x got response %0d", t.addr, t.bresp));
+      be_image[b] = merge_line(be_expected(b), line, strobes);
+      be_write_busy[b]--;
+      rt_writes_done++;
+    end
+  endtask
+
+  // random host reads and full and partial writes of random_traffic from twice its workers, half of them
+  // writing partial lines only, with the scrub running over lines that the host does not use
   task automatic test_ecc_prep_empty_batch();
     localparam int Workers = 24;
     localparam int Operations = 60;
@@ -47,8 +73,10 @@
     bring_up();
     pe_watch = 1;
     for (int w = 0; w < Workers; w++) begin
+      automatic bit partial = w % 2;
       fork
-        rt_worker(Operations);
+        if (partial) pe_partial_writer(Operations);
+        else rt_worker(Operations);
       join_none
     end
     wait fork;
