@@ -17,6 +17,7 @@
 `include "backend/writes_busy.svh"
 `include "backend/power_spacing_cases.svh"
 `include "backend/load_timing_cases.svh"
+`include "backend/schedule_rule_cases.svh"
 
   `EPH_TEST(model_selftest)
   `EPH_TEST(register_smoke)
@@ -57,3 +58,5 @@
   `EPH_TEST(power_spacing_holds)
   `EPH_TEST(power_spacing_model_check)
   `EPH_TEST(load_timing_retime)
+  `EPH_TEST(batch_read_row_wait)
+  `EPH_TEST(urgent_owner_long_wait)

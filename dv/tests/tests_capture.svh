@@ -19,6 +19,7 @@
 `include "capture/status_pair_cases.svh"
 `include "capture/timing_rule_cases.svh"
 `include "capture/init_table_cases.svh"
+`include "capture/refresh_rule_cases.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -68,5 +69,9 @@
   `EPH_TEST(update_every_two_cycles_refresh)
   `EPH_TEST(init_table_column_refused)
   `EPH_TEST(command_refusal_order)
+  `EPH_TEST(update_read_phase_idle)
+  `EPH_TEST(urgent_capture_writes)
+  `EPH_TEST(capture_refresh_update_prepare)
+  `EPH_TEST(near_late_other_refresh)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);
