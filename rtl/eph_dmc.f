@@ -30,6 +30,7 @@ rtl/eph_write_entries.sv
 rtl/eph_write_queue.sv
 rtl/eph_read_queue.sv
 rtl/eph_slot_place.sv
+rtl/eph_timing_spacings.sv
 rtl/eph_timing_engine.sv
 rtl/eph_sched_pkg.sv
 rtl/eph_bank_table.sv

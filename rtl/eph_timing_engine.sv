@@ -59,6 +59,7 @@ module eph_timing_engine
   timer_t [MaxRanks-1:0] act_rank_timer;
   timer_t [MaxRanks-1:0] rd_rank_timer;
   timer_t [MaxRanks-1:0] wr_rank_timer;
+  timer_t [MaxRanks-1:0] pre_rank_timer;
   timer_t [MaxRanks-1:0][FawDepth-1:0] faw_timer;
   logic block_first;
 
@@ -74,47 +75,16 @@ module eph_timing_engine
   localparam int RankShift = BankIndexBits + BankGroupBits;
 
   function automatic logic [GroupBits-1:0] group_of(input logic [BankBits-1:0] bank);
-    return GroupBits'(((bank >> RankShift) << BankGroupBits) |
-                      BankBits'(bank[BankGroupBits-1:0]));
+    return GroupBits'({(BankBits + 1)'(bank) >> RankShift, bank[BankGroupBits-1:0]});
   endfunction
 
-  // derived spacings, registered from the static timing set; they reset to a value above any
-  // real spacing, so that a command in the first cycle after reset is never placed early
-  localparam timer_t SpacingReset = timer_t'(1) << (TimerWidth - 1);
+  // derived spacings and flush loads of the working set
   timer_t rd_to_wr;
   timer_t wr_to_rd_s;
   timer_t wr_to_rd_l;
   timer_t wr_to_pre;
   timer_t refsb_to_act;
   timer_t rd_to_wr_group;
-
-  function automatic timer_t longer(input timer_t first, input timer_t second);
-    return (first > second) ? first : second;
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_to_wr <= SpacingReset;
-      wr_to_rd_s <= SpacingReset;
-      wr_to_rd_l <= SpacingReset;
-      wr_to_pre <= SpacingReset;
-      refsb_to_act <= SpacingReset;
-      rd_to_wr_group <= SpacingReset;
-    end else begin
-      rd_to_wr <= timer_t'(timing.tcl) + timer_t'(10) - timer_t'(timing.tcwl);
-      wr_to_rd_s <= timer_t'(timing.tcwl) + timer_t'(BurstPhases) + timer_t'(timing.twtr_s);
-      wr_to_rd_l <= timer_t'(timing.tcwl) + timer_t'(BurstPhases) + timer_t'(timing.twtr_l);
-      wr_to_pre <= timer_t'(timing.tcwl) + timer_t'(BurstPhases) + timer_t'(timing.twr);
-      refsb_to_act <= (timing.trefsbrd > timing.trrd_s) ? timer_t'(timing.trefsbrd) :
-          timer_t'(timing.trrd_s);
-      rd_to_wr_group <= (timing.tccd_l > timing.tcl + 8'd10 - timing.tcwl) ?
-          timer_t'(timing.tccd_l) : timer_t'(timing.tcl) + timer_t'(10) - timer_t'(timing.tcwl);
-    end
-  end
-
-  // flush loads, the longest spacing of each timer from slot 3 of the next cycle
-  localparam timer_t LastSlot = timer_t'(DfiPhases - 1);
-
   timer_t flush_act;
   timer_t flush_col;
   timer_t flush_pre;
@@ -122,73 +92,54 @@ module eph_timing_engine
   timer_t flush_rd_group;
   timer_t flush_wr_group;
   timer_t flush_act_rank;
-  timer_t flush_rd_rank;
-  timer_t flush_wr_rank;
-  timer_t flush_faw;
-  timer_t flush_entry;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_act <= SpacingReset;
-      flush_col <= SpacingReset;
-      flush_pre <= SpacingReset;
-      flush_act_group <= SpacingReset;
-      flush_rd_group <= SpacingReset;
-      flush_wr_group <= SpacingReset;
-      flush_act_rank <= SpacingReset;
-      flush_rd_rank <= SpacingReset;
-      flush_wr_rank <= SpacingReset;
-      flush_faw <= SpacingReset;
-      flush_entry <= SpacingReset;
-    end else begin
-      flush_act <= longer(
-          longer(timer_t'(timing.trc), timer_t'(timing.trp)),
-          longer(timer_t'(timing.trfc), timer_t'(timing.trfcsb))
-      ) + LastSlot;
-      flush_col <= timer_t'(timing.trcd) + LastSlot;
-      flush_pre <= longer(longer(timer_t'(timing.tras), timer_t'(timing.trtp)), wr_to_pre) +
-          LastSlot;
-      flush_act_group <= timer_t'(timing.trrd_l) + LastSlot;
-      flush_rd_group <= longer(timer_t'(timing.tccd_l), wr_to_rd_l) + LastSlot;
-      flush_wr_group <= longer(timer_t'(timing.tccd_l_wr), rd_to_wr_group) + LastSlot;
-      flush_act_rank <= longer(timer_t'(timing.trrd_s), refsb_to_act) + LastSlot;
-      flush_rd_rank <= longer(timer_t'(timing.tccd_s), wr_to_rd_s) + LastSlot;
-      flush_wr_rank <= longer(timer_t'(timing.tccd_s), rd_to_wr) + LastSlot;
-      flush_faw <= timer_t'(timing.tfaw) + LastSlot;
-      flush_entry <= longer(
-          longer(timer_t'(timing.trp), wr_to_pre),
-          longer(timer_t'(timing.trfc), timer_t'(timing.trfcsb))
-      ) + LastSlot;
-    end
-  end
-
-  // the rank timers also take the other rank's spacings on the two-rank build
   timer_t flush_rd_load;
   timer_t flush_wr_load;
+  timer_t flush_faw;
+  timer_t flush_entry;
+  timer_t flush_pd_exit;
+  timer_t flush_sr_exit;
+  timer_t flush_hold;
+  logic   retiming;
+  logic   retime_flush;
 
-  if (MaxRanks > 1) begin : g_flush_switch
-    timer_t flush_rd_switch;
-    timer_t flush_wr_switch;
+  eph_timing_spacings #(
+      .TimerWidth(TimerWidth)
+  ) u_spacings (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timing(timing),
+      .rd_to_wr(rd_to_wr),
+      .wr_to_rd_s(wr_to_rd_s),
+      .wr_to_rd_l(wr_to_rd_l),
+      .wr_to_pre(wr_to_pre),
+      .refsb_to_act(refsb_to_act),
+      .rd_to_wr_group(rd_to_wr_group),
+      .flush_act(flush_act),
+      .flush_col(flush_col),
+      .flush_pre(flush_pre),
+      .flush_act_group(flush_act_group),
+      .flush_rd_group(flush_rd_group),
+      .flush_wr_group(flush_wr_group),
+      .flush_act_rank(flush_act_rank),
+      .flush_rd_load(flush_rd_load),
+      .flush_wr_load(flush_wr_load),
+      .flush_faw(flush_faw),
+      .flush_entry(flush_entry),
+      .flush_pd_exit(flush_pd_exit),
+      .flush_sr_exit(flush_sr_exit),
+      .flush_hold(flush_hold),
+      .retiming(retiming),
+      .retime_flush(retime_flush)
+  );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        flush_rd_switch <= SpacingReset;
-        flush_wr_switch <= SpacingReset;
-      end else begin
-        flush_rd_switch <= longer(timer_t'(timing.rank_rd_rd), timer_t'(timing.rank_wr_rd)) +
-            LastSlot;
-        flush_wr_switch <= longer(timer_t'(timing.rank_wr_wr), timer_t'(timing.rank_rd_wr)) +
-            LastSlot;
-      end
-    end
+  // tPPD, from every PRE and PREab to the next of the rank; it is not a field of the set
+  localparam timer_t PreToPre = timer_t'(2);
+  localparam timer_t FlushPreToPre = PreToPre + timer_t'(DfiPhases - 1);
 
-    assign flush_rd_load = longer(flush_rd_rank, flush_rd_switch);
-    assign flush_wr_load = longer(flush_wr_rank, flush_wr_switch);
-  end else begin : g_flush_one_rank
-    assign flush_rd_load = flush_rd_rank;
-    assign flush_wr_load = flush_wr_rank;
-  end
+  // the init flush and the reload after a new set
+  logic timer_flush;
 
+  assign timer_flush = flush || retime_flush;
   function automatic slots_t legal_slots(input timer_t remaining);
     slots_t slots;
     for (int slot = 0; slot < DfiPhases; slot++) begin
@@ -232,15 +183,18 @@ module eph_timing_engine
 
   // look-ahead readiness for the ready stage; a rank that is not present is never ready
   logic [MaxRanks-1:0] hold_look;
+  logic [MaxRanks-1:0] pre_rank_look;
   logic [NumBanks-1:0] pre_timer_look;
 
   always_comb begin
     for (int rank = 0; rank < MaxRanks; rank++) begin
-      hold_look[rank] = (rank == 0 || timing.two_ranks) && look_ready(hold_timer[rank]);
-      pde_look[rank]  = hold_look[rank] && look_ready(entry_timer[rank]);
-      sre_look[rank]  = pde_look[rank];
-      pdx_look[rank]  = hold_look[rank] && look_ready(pd_exit_timer[rank]);
-      srx_look[rank]  = hold_look[rank] && look_ready(sr_exit_timer[rank]);
+      hold_look[rank] = (rank == 0 || timing.two_ranks) && !retiming &&
+          look_ready(hold_timer[rank]);
+      pre_rank_look[rank] = look_ready(pre_rank_timer[rank]);
+      pde_look[rank] = hold_look[rank] && look_ready(entry_timer[rank]);
+      sre_look[rank] = pde_look[rank];
+      pdx_look[rank] = hold_look[rank] && look_ready(pd_exit_timer[rank]);
+      srx_look[rank] = hold_look[rank] && look_ready(sr_exit_timer[rank]);
     end
   end
 
@@ -254,7 +208,7 @@ module eph_timing_engine
       act_look[bank] = hold_look[rank] && look_ready(act_timer[bank]) &&
           look_ready(act_group_timer[group]) && look_ready(act_rank_timer[rank]) &&
           look_ready(faw_timer[rank][FawDepth-1]);
-      pre_look[bank] = hold_look[rank] && pre_timer_look[bank];
+      pre_look[bank] = hold_look[rank] && pre_rank_look[rank] && pre_timer_look[bank];
       trcd_look[bank] = hold_look[rank] && look_ready(col_timer[bank]);
       rd_look[bank] = hold_look[rank] && look_ready(col_timer[bank]) &&
           look_ready(rd_group_timer[group]) && look_ready(rd_rank_timer[rank]);
@@ -262,11 +216,12 @@ module eph_timing_engine
           look_ready(wr_group_timer[group]) && look_ready(wr_rank_timer[rank]);
     end
     for (int rank = 0; rank < MaxRanks; rank++) begin
-      preab_look[rank] = hold_look[rank] && (&pre_timer_look[rank*RankBanks+:RankBanks]);
+      preab_look[rank] = hold_look[rank] && pre_rank_look[rank] &&
+          (&pre_timer_look[rank*RankBanks+:RankBanks]);
       refab_look[rank] = hold_look[rank];
       for (int bank = rank * RankBanks; bank < (rank + 1) * RankBanks; bank++) begin
         refab_look[rank] &= look_ready(act_timer[bank]);
-    end
+      end
     end
     for (int index = 0; index < RankIndexes; index++) begin
       int rank;
@@ -315,15 +270,17 @@ module eph_timing_engine
   always_comb begin
     act_common = legal_slots(act_rank_timer[row_rank]) &
         legal_slots(faw_timer[row_rank][FawDepth-1]);
-    row_legal  = '0;
+    row_legal = '0;
     unique case (row_cmd)
       CmdAct: begin
         row_legal = act_common & legal_slots(act_timer[row_bank]) &
             legal_slots(act_group_timer[row_group]);
       end
-      CmdPre:  row_legal = legal_slots(pre_timer[row_bank]);
+      CmdPre: begin
+        row_legal = legal_slots(pre_timer[row_bank]) & legal_slots(pre_rank_timer[row_rank]);
+      end
       CmdPreab: begin
-        row_legal = '1;
+        row_legal = legal_slots(pre_rank_timer[row_rank]);
         for (int bank = 0; bank < NumBanks; bank++) begin
           if (bank / RankBanks == row_rank) row_legal &= legal_slots(pre_timer[bank]);
         end
@@ -339,7 +296,7 @@ module eph_timing_engine
         row_legal = '1;
         for (int bank = 0; bank < NumBanks; bank++) begin
           if (bank / RankBanks == row_rank) row_legal &= legal_slots(act_timer[bank]);
-      end
+        end
       end
       CmdPde, CmdSre: row_legal = legal_slots(entry_timer[row_rank]);
       CmdPdx: row_legal = legal_slots(pd_exit_timer[row_rank]);
@@ -363,13 +320,19 @@ module eph_timing_engine
     endcase
   end
 
+  // nothing is placed while a new set is taken in
+  logic col_offer;
+  logic row_offer;
   logic block_next;
+
+  assign col_offer = col_valid && !retiming;
+  assign row_offer = row_valid && !retiming;
 
   eph_slot_place u_slot_place (
       .block_first(block_first),
-      .col_valid(col_valid),
+      .col_valid(col_offer),
       .col_legal(col_legal),
-      .row_valid(row_valid),
+      .row_valid(row_offer),
       .row_two_clock(row_two_clock),
       .row_meets_col(row_meets_col),
       .row_legal(row_legal),
@@ -381,18 +344,18 @@ module eph_timing_engine
   );
 
   // timer updates for the placed commands
-  logic rd_fire;
-  logic wr_fire;
-  logic act_fire;
-  logic pre_fire;
-  logic preab_fire;
-  logic refsb_fire;
-  logic refab_fire;
-  logic pde_fire;
-  logic pdx_fire;
-  logic sre_fire;
-  logic srx_fire;
-  logic entry_load;
+  logic   rd_fire;
+  logic   wr_fire;
+  logic   act_fire;
+  logic   pre_fire;
+  logic   preab_fire;
+  logic   refsb_fire;
+  logic   refab_fire;
+  logic   pde_fire;
+  logic   pdx_fire;
+  logic   sre_fire;
+  logic   srx_fire;
+  logic   entry_load;
   timer_t entry_spacing;
   timer_t hold_spacing;
 
@@ -422,13 +385,18 @@ module eph_timing_engine
     endcase
   end
 
-  // The power state timers are left out of the flush. The init table plays no power command,
-  // and loading tXS would hold the first command after init for longer than tRFC.
+  // The power state timers are left out of the init flush. The init table plays no power command,
+  // and loading tXS would hold the first command after init for longer than tRFC. A new set
+  // reloads them, because a power command may precede it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pd_exit_timer <= '0;
       sr_exit_timer <= '0;
       hold_timer <= '0;
+    end else if (retime_flush) begin
+      pd_exit_timer <= {MaxRanks{flush_pd_exit}};
+      sr_exit_timer <= {MaxRanks{flush_sr_exit}};
+      hold_timer <= {MaxRanks{flush_hold}};
     end else begin
       for (int rank = 0; rank < MaxRanks; rank++) begin
         logic own;
@@ -444,9 +412,9 @@ module eph_timing_engine
             (pde_fire || pdx_fire || sre_fire || srx_fire) && own,
             row_slot,
             hold_spacing
-      );
+        );
+      end
     end
-  end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -460,10 +428,11 @@ module eph_timing_engine
       act_rank_timer <= '0;
       rd_rank_timer <= '0;
       wr_rank_timer <= '0;
+      pre_rank_timer <= '0;
       faw_timer <= '0;
       entry_timer <= '0;
       block_first <= 1'b0;
-    end else if (flush) begin
+    end else if (timer_flush) begin
       act_timer <= {NumBanks{flush_act}};
       col_timer <= {NumBanks{flush_col}};
       pre_timer <= {NumBanks{flush_pre}};
@@ -473,6 +442,7 @@ module eph_timing_engine
       act_rank_timer <= {MaxRanks{flush_act_rank}};
       rd_rank_timer <= {MaxRanks{flush_rd_load}};
       wr_rank_timer <= {MaxRanks{flush_wr_load}};
+      pre_rank_timer <= {MaxRanks{FlushPreToPre}};
       faw_timer <= {(MaxRanks * FawDepth) {flush_faw}};
       entry_timer <= {MaxRanks{flush_entry}};
       block_first <= 1'b1;
@@ -488,7 +458,7 @@ module eph_timing_engine
             wr_fire && col_rank == rank,
             col_slot,
             wr_to_pre
-      );
+        );
       end
 
       for (int bank = 0; bank < NumBanks; bank++) begin
@@ -564,13 +534,17 @@ module eph_timing_engine
         own_col = col_rank == rank;
         if (refsb_fire && own_row) begin
           act_rank_timer[rank] <= update(act_rank_timer[rank], 1'b1, row_slot, refsb_to_act);
-      end else begin
+        end else begin
           act_rank_timer[rank] <=
               update(act_rank_timer[rank], act_fire && own_row, row_slot, timer_t'(timing.trrd_s));
-      end
+        end
+
+        pre_rank_timer[rank] <= update(
+            pre_rank_timer[rank], (pre_fire || preab_fire) && own_row, row_slot, PreToPre
+        );
 
         // a column command of the other rank loads the rank-switch spacings
-      if (wr_fire) begin
+        if (wr_fire) begin
           rd_rank_timer[rank] <= update(
               rd_rank_timer[rank],
               1'b1,
@@ -583,7 +557,7 @@ module eph_timing_engine
               col_slot,
               own_col ? timer_t'(timing.tccd_s) : timer_t'(timing.rank_wr_wr)
           );
-      end else begin
+        end else begin
           rd_rank_timer[rank] <= update(
               rd_rank_timer[rank],
               rd_fire,
@@ -596,16 +570,16 @@ module eph_timing_engine
               col_slot,
               own_col ? rd_to_wr : timer_t'(timing.rank_rd_wr)
           );
-      end
+        end
 
-      // the oldest of the last four activates gates the next one
+        // the oldest of the last four activates gates the next one
         if ((act_fire || refsb_fire) && own_row) begin
           faw_timer[rank][0] <= timer_t'(timing.tfaw) + timer_t'(row_slot);
-        for (int position = 1; position < FawDepth; position++) begin
+          for (int position = 1; position < FawDepth; position++) begin
             faw_timer[rank][position] <= decay(faw_timer[rank][position-1]);
-        end
-      end else begin
-        for (int position = 0; position < FawDepth; position++) begin
+          end
+        end else begin
+          for (int position = 0; position < FawDepth; position++) begin
             faw_timer[rank][position] <= decay(faw_timer[rank][position]);
           end
         end
@@ -635,6 +609,7 @@ module eph_timing_engine
   stamp_t [NumBanks-1:0] last_wr;
   stamp_t [RankIndexes-1:0] last_refsb;
   stamp_t [MaxRanks-1:0] last_refab;
+  stamp_t [MaxRanks-1:0] last_rank_pre;
   stamp_t [MaxRanks-1:0] last_pde;
   stamp_t [MaxRanks-1:0] last_pdx;
   stamp_t [MaxRanks-1:0] last_sre;
@@ -645,6 +620,7 @@ module eph_timing_engine
   logic [NumBanks-1:0] seen_wr;
   logic [RankIndexes-1:0] seen_refsb;
   logic [MaxRanks-1:0] seen_refab;
+  logic [MaxRanks-1:0] seen_rank_pre;
   logic [MaxRanks-1:0] seen_pde;
   logic [MaxRanks-1:0] seen_pdx;
   logic [MaxRanks-1:0] seen_sre;
@@ -653,8 +629,8 @@ module eph_timing_engine
   logic [MaxRanks-1:0] self_refresh;
   logic [NumBanks-1:0] row_covers;
 
-  assign col_time = (cycle_count + 1) * DfiPhases + stamp_t'(col_slot);
-  assign row_time = (cycle_count + 1) * DfiPhases + stamp_t'(row_slot);
+  assign col_time   = (cycle_count + 1) * DfiPhases + stamp_t'(col_slot);
+  assign row_time   = (cycle_count + 1) * DfiPhases + stamp_t'(row_slot);
   assign flush_time = (cycle_count + 1) * DfiPhases + stamp_t'(DfiPhases - 1);
 
   always_comb begin
@@ -674,12 +650,14 @@ module eph_timing_engine
       last_wr <= '0;
       last_refsb <= '0;
       last_refab <= '0;
+      last_rank_pre <= '0;
       seen_act <= '0;
       seen_pre <= '0;
       seen_rd <= '0;
       seen_wr <= '0;
       seen_refsb <= '0;
       seen_refab <= '0;
+      seen_rank_pre <= '0;
     end else if (flush) begin
       cycle_count <= cycle_count + 1;
       last_act <= {NumBanks{flush_time}};
@@ -688,12 +666,14 @@ module eph_timing_engine
       last_wr <= {NumBanks{flush_time}};
       last_refsb <= {RankIndexes{flush_time}};
       last_refab <= {MaxRanks{flush_time}};
+      last_rank_pre <= {MaxRanks{flush_time}};
       seen_act <= '1;
       seen_pre <= '1;
       seen_rd <= '1;
       seen_wr <= '1;
       seen_refsb <= '1;
       seen_refab <= '1;
+      seen_rank_pre <= '1;
     end else begin
       cycle_count <= cycle_count + 1;
       for (int bank = 0; bank < NumBanks; bank++) begin
@@ -721,6 +701,10 @@ module eph_timing_engine
       if (refab_fire) begin
         last_refab[row_rank] <= row_time;
         seen_refab[row_rank] <= 1'b1;
+      end
+      if (pre_fire || preab_fire) begin
+        last_rank_pre[row_rank] <= row_time;
+        seen_rank_pre[row_rank] <= 1'b1;
       end
     end
   end
@@ -815,6 +799,11 @@ module eph_timing_engine
   eph_timing_preab :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       preab_fire |-> rank_pre_allowed[row_rank]);
+
+  eph_timing_tppd :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (pre_fire || preab_fire) && seen_rank_pre[row_rank] |->
+      row_time - last_rank_pre[row_rank] >= stamp_t'(PreToPre));
 
   // power entry: tRP, tRFC, tRFCsb and write recovery passed on every bank of the rank
   function automatic logic entry_allowed(input stamp_t time_placed, input int rank);
@@ -955,23 +944,28 @@ module eph_timing_engine
   end
 
   for (genvar rank = 0; rank < MaxRanks; rank++) begin : g_rank
-  eph_timing_look_power_entry :
+    eph_timing_look_tppd :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        (preab_look[rank] || (|pre_look[rank*RankBanks+:RankBanks])) && seen_rank_pre[rank] |->
+        look_time - last_rank_pre[rank] >= stamp_t'(PreToPre));
+
+    eph_timing_look_power_entry :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         pde_look[rank] || sre_look[rank] |-> entry_clear_look[rank]);
 
-  eph_timing_look_power_settled :
+    eph_timing_look_power_settled :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         any_look[rank] |-> settled_look[rank]);
 
-  eph_timing_look_power_down_exit :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    eph_timing_look_power_down_exit :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         pdx_look[rank] && seen_pde[rank] |->
         look_time - last_pde[rank] >= longest(
         stamp_t'(timing.tpd), stamp_t'(timing.tcpded)
     ));
 
-  eph_timing_look_self_refresh_exit :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    eph_timing_look_self_refresh_exit :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         srx_look[rank] && seen_sre[rank] |->
         look_time - last_sre[rank] >= longest(
         stamp_t'(timing.tcsr), stamp_t'(timing.tcpded)

@@ -45,7 +45,7 @@ UNITS = {
                   "eph_sched_ready eph_sched_oldest eph_sched_pick eph_sched_queue_pick eph_sched_select "
                   "eph_sched_issue eph_sched_mode eph_bank_table",
                   "unit:scheduler"),
-    "timing_engine": ("eph_timing_engine eph_slot_place", "unit:timing"),
+    "timing_engine": ("eph_timing_engine eph_timing_spacings eph_slot_place", "unit:timing"),
     "refresh": ("eph_refresh", "unit:power"),
     "power": ("eph_power", "unit:power"),
     "addr_map": ("eph_addr_map", "top:random_traffic"),

@@ -1,5 +1,6 @@
 rtl/eph_pkg.sv
 rtl/eph_slot_place.sv
+rtl/eph_timing_spacings.sv
 rtl/eph_timing_engine.sv
 rtl/eph_sched_pkg.sv
 rtl/eph_bank_table.sv
