@@ -5,6 +5,7 @@ module eph_timing_formal
 ) (
     input logic clk,
     input logic flush,
+    input logic long_set,
     input logic col_valid,
     input logic col_write,
     input logic [BankBits-1:0] col_bank,
@@ -53,25 +54,87 @@ module eph_timing_formal
       two_ranks: 1'b1
   };
 
-  localparam distance_t Trcd = distance_t'(Small.trcd);
-  localparam distance_t Trp = distance_t'(Small.trp);
-  localparam distance_t Tras = distance_t'(Small.tras);
-  localparam distance_t Trc = distance_t'(Small.trc);
-  localparam distance_t Trtp = distance_t'(Small.trtp);
-  localparam distance_t WriteToPre = distance_t'(Small.tcwl + BurstPhases + Small.twr);
-  localparam distance_t Trfc = distance_t'(Small.trfc);
-  localparam distance_t Trfcsb = distance_t'(Small.trfcsb);
-  localparam distance_t Txp = distance_t'(Small.txp);
-  localparam distance_t Txs = distance_t'(Small.txs);
-  localparam distance_t Tcpded = distance_t'(Small.tcpded);
-  localparam distance_t PowerDownExit = distance_t'((Small.tpd > Small.tcpded) ? Small.tpd :
-                                                    Small.tcpded);
-  localparam distance_t RankRdRd = distance_t'(Small.rank_rd_rd);
-  localparam distance_t RankWrWr = distance_t'(Small.rank_wr_wr);
-  localparam distance_t RankRdWr = distance_t'(Small.rank_rd_wr);
-  localparam distance_t RankWrRd = distance_t'(Small.rank_wr_rd);
-  localparam distance_t SelfRefreshExit = distance_t'((Small.tcsr > Small.tcpded) ? Small.tcsr :
-                                                      Small.tcpded);
+  // A second set, longer in most fields; the working set may switch between the two at any cycle.
+  // Every spacing that a flush loads stays at 21 or below in both sets, because the induction
+  // starts from any state, and only those spacings outlive a flush of stale values in its second
+  // cycle.
+  localparam eph_timing_t Long = '{
+      tcl: 8'd6,
+      tcwl: 8'd4,
+      trcd: 8'd7,
+      trp: 8'd5,
+      tras: 8'd9,
+      trc: 8'd14,
+      trrd_s: 8'd3,
+      trrd_l: 8'd4,
+      tccd_s: 8'd5,
+      tccd_l: 8'd7,
+      tccd_l_wr: 8'd9,
+      tfaw: 8'd12,
+      twr: 8'd6,
+      twtr_s: 8'd2,
+      twtr_l: 8'd3,
+      trtp: 8'd3,
+      trfc: 10'd21,
+      trfcsb: 10'd14,
+      trefi: 16'd200,
+      trefsbrd: 8'd4,
+      txp: 8'd3,
+      txs: 10'd24,
+      tpd: 8'd3,
+      tcsr: 8'd4,
+      tcpded: 8'd3,
+      fgr_mode: 1'b1,
+      rank_rd_rd: 8'd10,
+      rank_wr_wr: 8'd11,
+      rank_rd_wr: 8'd12,
+      rank_wr_rd: 8'd8,
+      two_ranks: 1'b1
+  };
+
+  eph_timing_t timing;
+  assign timing = long_set ? Long : Small;
+
+  // spacings of the working set
+  distance_t trcd;
+  distance_t trp;
+  distance_t tras;
+  distance_t trc;
+  distance_t trtp;
+  distance_t write_to_pre;
+  distance_t trfc;
+  distance_t trfcsb;
+  distance_t txp;
+  distance_t txs;
+  distance_t tcpded;
+  distance_t power_down_exit;
+  distance_t self_refresh_exit;
+  distance_t rank_rd_rd;
+  distance_t rank_wr_wr;
+  distance_t rank_rd_wr;
+  distance_t rank_wr_rd;
+
+  assign trcd = distance_t'(timing.trcd);
+  assign trp = distance_t'(timing.trp);
+  assign tras = distance_t'(timing.tras);
+  assign trc = distance_t'(timing.trc);
+  assign trtp = distance_t'(timing.trtp);
+  assign write_to_pre = distance_t'(timing.tcwl + BurstPhases + timing.twr);
+  assign trfc = distance_t'(timing.trfc);
+  assign trfcsb = distance_t'(timing.trfcsb);
+  assign txp = distance_t'(timing.txp);
+  assign txs = distance_t'(timing.txs);
+  assign tcpded = distance_t'(timing.tcpded);
+  assign power_down_exit = distance_t'((timing.tpd > timing.tcpded) ? timing.tpd : timing.tcpded);
+  assign self_refresh_exit = distance_t'((timing.tcsr > timing.tcpded) ? timing.tcsr :
+                                         timing.tcpded);
+  assign rank_rd_rd = distance_t'(timing.rank_rd_rd);
+  assign rank_wr_wr = distance_t'(timing.rank_wr_wr);
+  assign rank_rd_wr = distance_t'(timing.rank_rd_wr);
+  assign rank_wr_rd = distance_t'(timing.rank_wr_rd);
+
+  // tPPD
+  localparam distance_t PreToPre = distance_t'(2);
   // from the end of the current cycle to slot 3 of the last cycle the looks cover
   localparam distance_t Horizon = distance_t'(LookCycles * DfiPhases - 1);
   // a flush stands for commands in slot 3 of the next cycle
@@ -107,7 +170,7 @@ module eph_timing_formal
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .timing(Small),
+      .timing(timing),
       .flush(flush),
       .pde_look(pde_look),
       .sre_look(sre_look),
@@ -150,6 +213,7 @@ module eph_timing_formal
   distance_t [MaxRanks-1:0] since_srx;
   distance_t [MaxRanks-1:0] since_rank_rd;
   distance_t [MaxRanks-1:0] since_rank_wr;
+  distance_t [MaxRanks-1:0] since_rank_pre;
   distance_t col_offset;
   distance_t row_offset;
   logic [RankIndexBits-1:0] row_index;
@@ -223,72 +287,84 @@ module eph_timing_formal
       since_srx <= {MaxRanks{Far}};
       since_rank_rd <= {MaxRanks{Far}};
       since_rank_wr <= {MaxRanks{Far}};
+      since_rank_pre <= {MaxRanks{Far}};
     end else begin
       for (int index = 0; index < RankIndexes; index++) begin
-        since_refsb[index] <= flush ? Flushed :
-            restart(row_ok && row_cmd == CmdRefsb && row_index == RankIndexBits'(index),
-                    row_offset, since_refsb[index]);
+        since_refsb[index] <= flush ? Flushed : restart(
+            row_ok && row_cmd == CmdRefsb && row_index == RankIndexBits'(index),
+            row_offset,
+            since_refsb[index]
+        );
       end
       for (int rank = 0; rank < MaxRanks; rank++) begin
         logic own_row;
         logic own_col;
         own_row = row_ok && row_rank == rank;
         own_col = col_ok && col_rank == rank;
-        since_refab[rank] <= flush ? Flushed :
-            restart(own_row && row_cmd == CmdRefab, row_offset, since_refab[rank]);
+        since_refab[rank] <= flush ? Flushed : restart(
+            own_row && row_cmd == CmdRefab, row_offset, since_refab[rank]
+        );
         since_pde[rank] <= restart(own_row && row_cmd == CmdPde, row_offset, since_pde[rank]);
         since_pdx[rank] <= restart(own_row && row_cmd == CmdPdx, row_offset, since_pdx[rank]);
         since_sre[rank] <= restart(own_row && row_cmd == CmdSre, row_offset, since_sre[rank]);
         since_srx[rank] <= restart(own_row && row_cmd == CmdSrx, row_offset, since_srx[rank]);
-        since_rank_rd[rank] <= flush ? Flushed :
-            restart(own_col && !col_write, col_offset, since_rank_rd[rank]);
-        since_rank_wr[rank] <= flush ? Flushed :
-            restart(own_col && col_write, col_offset, since_rank_wr[rank]);
+        since_rank_rd[rank] <= flush ? Flushed : restart(
+            own_col && !col_write, col_offset, since_rank_rd[rank]
+        );
+        since_rank_wr[rank] <= flush ? Flushed : restart(
+            own_col && col_write, col_offset, since_rank_wr[rank]
+        );
+        since_rank_pre[rank] <= flush ? Flushed : restart(
+            own_row && (row_cmd == CmdPre || row_cmd == CmdPreab), row_offset, since_rank_pre[rank]
+        );
       end
     end
   end
 
   // every command keeps tCPDED after PDE and SRE, tXP after PDX and tXS after SRX of its rank
   function automatic logic power_settled(input int rank, input distance_t offset);
-    return since_pde[rank] + offset >= Tcpded && since_sre[rank] + offset >= Tcpded &&
-        since_pdx[rank] + offset >= Txp && since_srx[rank] + offset >= Txs;
+    return since_pde[rank] + offset >= tcpded && since_sre[rank] + offset >= tcpded &&
+        since_pdx[rank] + offset >= txp && since_srx[rank] + offset >= txs;
   endfunction
 
   // placed commands
   eph_timing_trcd :
-  assert property (@(posedge clk) !rst_n || !col_ok || since_act[col_bank] + col_offset >= Trcd);
+  assert property (@(posedge clk) !rst_n || !col_ok || since_act[col_bank] + col_offset >= trcd);
   eph_timing_trp :
-  assert property (@(posedge clk) !rst_n || !act_fire || since_pre[row_bank] + row_offset >= Trp);
+  assert property (@(posedge clk) !rst_n || !act_fire || since_pre[row_bank] + row_offset >= trp);
   eph_timing_trc :
-  assert property (@(posedge clk) !rst_n || !act_fire || since_act[row_bank] + row_offset >= Trc);
+  assert property (@(posedge clk) !rst_n || !act_fire || since_act[row_bank] + row_offset >= trc);
   eph_timing_tras :
-  assert property (@(posedge clk) !rst_n || !pre_fire || since_act[row_bank] + row_offset >= Tras);
+  assert property (@(posedge clk) !rst_n || !pre_fire || since_act[row_bank] + row_offset >= tras);
   eph_timing_trtp :
-  assert property (@(posedge clk) !rst_n || !pre_fire || since_rd[row_bank] + row_offset >= Trtp);
+  assert property (@(posedge clk) !rst_n || !pre_fire || since_rd[row_bank] + row_offset >= trtp);
   eph_timing_write_to_pre :
   assert property (@(posedge clk)
-      !rst_n || !pre_fire || since_wr[row_bank] + row_offset >= WriteToPre);
+      !rst_n || !pre_fire || since_wr[row_bank] + row_offset >= write_to_pre);
   eph_timing_trfc :
   assert property (@(posedge clk)
-      !rst_n || !act_fire || since_refab[row_rank] + row_offset >= Trfc);
+      !rst_n || !act_fire || since_refab[row_rank] + row_offset >= trfc);
   eph_timing_trfcsb :
   assert property (@(posedge clk)
-      !rst_n || !act_fire || since_refsb[row_index] + row_offset >= Trfcsb);
+      !rst_n || !act_fire || since_refsb[row_index] + row_offset >= trfcsb);
   eph_timing_power_down_exit :
   assert property (@(posedge clk)
       !rst_n || !(row_ok && row_cmd == CmdPdx) ||
-      since_pde[row_rank] + row_offset >= PowerDownExit);
+      since_pde[row_rank] + row_offset >= power_down_exit);
   eph_timing_self_refresh_exit :
   assert property (@(posedge clk)
       !rst_n || !(row_ok && row_cmd == CmdSrx) ||
-      since_sre[row_rank] + row_offset >= SelfRefreshExit);
+      since_sre[row_rank] + row_offset >= self_refresh_exit);
   eph_timing_col_power_settled :
   assert property (@(posedge clk) !rst_n || !col_ok || power_settled(col_rank, col_offset));
   eph_timing_row_power_settled :
   assert property (@(posedge clk) !rst_n || !row_ok || power_settled(row_rank, row_offset));
+  eph_timing_tppd :
+  assert property (@(posedge clk)
+      !rst_n || !(pre_fire || preab_fire) || since_rank_pre[row_rank] + row_offset >= PreToPre);
   eph_timing_entry_after_refab :
   assert property (@(posedge clk)
-      !rst_n || !entry_fire || since_refab[row_rank] + row_offset >= Trfc);
+      !rst_n || !entry_fire || since_refab[row_rank] + row_offset >= trfc);
 
   // per rank: power states, refresh before power entry, and readiness at the end of the window
   for (genvar rank = 0; rank < MaxRanks; rank++) begin : g_rank
@@ -300,16 +376,22 @@ module eph_timing_formal
                       trcd_look[First+:RankBanks], refsb_look[rank*BanksPerGroup+:BanksPerGroup],
                       refab_look[rank], preab_look[rank], pde_look[rank], sre_look[rank],
                       pdx_look[rank], srx_look[rank]}) ||
-        power_settled(rank, Horizon));
+        power_settled(
+        rank, Horizon
+    ));
+    eph_timing_look_tppd :
+    assert property (@(posedge clk)
+        !rst_n || !(preab_look[rank] || (|pre_look[First+:RankBanks])) ||
+        since_rank_pre[rank] + Horizon >= PreToPre);
     eph_timing_look_power_down_exit :
     assert property (@(posedge clk)
-        !rst_n || !pdx_look[rank] || since_pde[rank] + Horizon >= PowerDownExit);
+        !rst_n || !pdx_look[rank] || since_pde[rank] + Horizon >= power_down_exit);
     eph_timing_look_self_refresh_exit :
     assert property (@(posedge clk)
-        !rst_n || !srx_look[rank] || since_sre[rank] + Horizon >= SelfRefreshExit);
+        !rst_n || !srx_look[rank] || since_sre[rank] + Horizon >= self_refresh_exit);
     eph_timing_look_entry_after_refab :
     assert property (@(posedge clk)
-        !rst_n || !(pde_look[rank] || sre_look[rank]) || since_refab[rank] + Horizon >= Trfc);
+        !rst_n || !(pde_look[rank] || sre_look[rank]) || since_refab[rank] + Horizon >= trfc);
   end
 
   for (genvar index = 0; index < RankIndexes; index++) begin : g_index
@@ -317,10 +399,10 @@ module eph_timing_formal
     eph_timing_entry_after_refsb :
     assert property (@(posedge clk)
         !rst_n || !(entry_fire && row_rank == Rank) ||
-        since_refsb[index] + row_offset >= Trfcsb);
+        since_refsb[index] + row_offset >= trfcsb);
     eph_timing_look_entry_after_refsb :
     assert property (@(posedge clk)
-        !rst_n || !(pde_look[Rank] || sre_look[Rank]) || since_refsb[index] + Horizon >= Trfcsb);
+        !rst_n || !(pde_look[Rank] || sre_look[Rank]) || since_refsb[index] + Horizon >= trfcsb);
   end
 
   // a column command after the other rank's last RD and WR
@@ -329,16 +411,16 @@ module eph_timing_formal
     assign other = 1 - col_rank;
     eph_timing_rank_rd_rd :
     assert property (@(posedge clk)
-        !rst_n || !(col_ok && !col_write) || since_rank_rd[other] + col_offset >= RankRdRd);
+        !rst_n || !(col_ok && !col_write) || since_rank_rd[other] + col_offset >= rank_rd_rd);
     eph_timing_rank_wr_rd :
     assert property (@(posedge clk)
-        !rst_n || !(col_ok && !col_write) || since_rank_wr[other] + col_offset >= RankWrRd);
+        !rst_n || !(col_ok && !col_write) || since_rank_wr[other] + col_offset >= rank_wr_rd);
     eph_timing_rank_wr_wr :
     assert property (@(posedge clk)
-        !rst_n || !(col_ok && col_write) || since_rank_wr[other] + col_offset >= RankWrWr);
+        !rst_n || !(col_ok && col_write) || since_rank_wr[other] + col_offset >= rank_wr_wr);
     eph_timing_rank_rd_wr :
     assert property (@(posedge clk)
-        !rst_n || !(col_ok && col_write) || since_rank_rd[other] + col_offset >= RankRdWr);
+        !rst_n || !(col_ok && col_write) || since_rank_rd[other] + col_offset >= rank_rd_wr);
   end
 
   // every bank under PREab, and readiness reported for the end of the look-ahead window
@@ -349,39 +431,38 @@ module eph_timing_formal
     assign own_preab = preab_fire && row_rank == Rank;
     assign own_entry = entry_fire && row_rank == Rank;
     eph_timing_tras_preab :
-    assert property (@(posedge clk) !rst_n || !own_preab || since_act[bank] + row_offset >= Tras);
+    assert property (@(posedge clk) !rst_n || !own_preab || since_act[bank] + row_offset >= tras);
     eph_timing_trtp_preab :
-    assert property (@(posedge clk) !rst_n || !own_preab || since_rd[bank] + row_offset >= Trtp);
+    assert property (@(posedge clk) !rst_n || !own_preab || since_rd[bank] + row_offset >= trtp);
     eph_timing_write_to_pre_preab :
     assert property (@(posedge clk)
-        !rst_n || !own_preab || since_wr[bank] + row_offset >= WriteToPre);
+        !rst_n || !own_preab || since_wr[bank] + row_offset >= write_to_pre);
     eph_timing_look_trcd :
     assert property (@(posedge clk)
         !rst_n || !(rd_look[bank] || wr_look[bank] || trcd_look[bank]) ||
-        since_act[bank] + Horizon >= Trcd);
+        since_act[bank] + Horizon >= trcd);
     eph_timing_look_trp :
-    assert property (@(posedge clk) !rst_n || !act_look[bank] || since_pre[bank] + Horizon >= Trp);
+    assert property (@(posedge clk) !rst_n || !act_look[bank] || since_pre[bank] + Horizon >= trp);
     eph_timing_look_trc :
-    assert property (@(posedge clk) !rst_n || !act_look[bank] || since_act[bank] + Horizon >= Trc);
+    assert property (@(posedge clk) !rst_n || !act_look[bank] || since_act[bank] + Horizon >= trc);
     eph_timing_look_tras :
-    assert property (@(posedge clk) !rst_n || !pre_look[bank] || since_act[bank] + Horizon >= Tras);
+    assert property (@(posedge clk) !rst_n || !pre_look[bank] || since_act[bank] + Horizon >= tras);
     eph_timing_look_trtp :
-    assert property (@(posedge clk) !rst_n || !pre_look[bank] || since_rd[bank] + Horizon >= Trtp);
+    assert property (@(posedge clk) !rst_n || !pre_look[bank] || since_rd[bank] + Horizon >= trtp);
     eph_timing_look_write_to_pre :
     assert property (@(posedge clk)
-        !rst_n || !pre_look[bank] || since_wr[bank] + Horizon >= WriteToPre);
+        !rst_n || !pre_look[bank] || since_wr[bank] + Horizon >= write_to_pre);
     eph_timing_entry_after_pre :
-    assert property (@(posedge clk)
-        !rst_n || !own_entry || since_pre[bank] + row_offset >= Trp);
+    assert property (@(posedge clk) !rst_n || !own_entry || since_pre[bank] + row_offset >= trp);
     eph_timing_entry_after_write :
     assert property (@(posedge clk)
-        !rst_n || !own_entry || since_wr[bank] + row_offset >= WriteToPre);
+        !rst_n || !own_entry || since_wr[bank] + row_offset >= write_to_pre);
     eph_timing_look_entry_after_pre :
     assert property (@(posedge clk)
-        !rst_n || !(pde_look[Rank] || sre_look[Rank]) || since_pre[bank] + Horizon >= Trp);
+        !rst_n || !(pde_look[Rank] || sre_look[Rank]) || since_pre[bank] + Horizon >= trp);
     eph_timing_look_entry_after_write :
     assert property (@(posedge clk)
-        !rst_n || !(pde_look[Rank] || sre_look[Rank]) || since_wr[bank] + Horizon >= WriteToPre);
+        !rst_n || !(pde_look[Rank] || sre_look[Rank]) || since_wr[bank] + Horizon >= write_to_pre);
   end
 
 endmodule

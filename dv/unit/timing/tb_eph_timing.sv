@@ -332,6 +332,138 @@ module tb_eph_timing;
     side_by_side(CmdRd, base + 12, CmdPde, rank, 1'b0, {name, ", PDE beside a RD"});
   endtask
 
+  // offers a row command until it is placed, then a second one from the next cycle on
+  task automatic row_pair(input eph_cmd_e lead_cmd, input logic [BankBits-1:0] lead_bank,
+                          input eph_cmd_e next_cmd, input logic [BankBits-1:0] next_bank,
+                          input string what, output longint lead_clock, output longint next_clock);
+    longint start;
+    @(negedge clk);
+    start = cycle;
+    row_valid = 1'b1;
+    row_cmd = lead_cmd;
+    row_bank = lead_bank;
+    for (int step = 0; step < 2; step++) begin
+      forever begin
+        #1;
+        if (row_ok[1] != row_ok[0] || (row_ok[0] && row_slot[1] != row_slot[0])) begin
+          $fatal(1, "%s: the engines place differently", what);
+        end
+        if (row_ok[0]) break;
+        if (cycle - start > 2000) $fatal(1, "%s: not placed", what);
+        @(negedge clk);
+      end
+      if (step == 0) lead_clock = (cycle + 1) * longint'(DfiPhases) + longint'(row_slot[0]);
+      else next_clock = (cycle + 1) * longint'(DfiPhases) + longint'(row_slot[0]);
+      @(negedge clk);
+      row_cmd  = next_cmd;
+      row_bank = next_bank;
+    end
+    row_valid = 1'b0;
+    row_cmd   = CmdNop;
+  endtask
+
+  // tPPD between the precharges of a rank, from each slot of the first, and none across ranks
+  task automatic precharge_pairs(input int rank);
+    eph_cmd_e kinds[2];
+    longint clock;
+    longint clock_of_act;
+    longint first;
+    kinds = '{CmdPre, CmdPreab};
+    base  = rank * RankBanks;
+    for (int lead = 0; lead < 2; lead++) begin
+      for (int next = 0; next < 2; next++) begin
+        for (int slot = 0; slot < DfiPhases; slot++) begin
+          for (int other = 0; other < MaxRanks; other++) begin
+            eph_timing_t slotted;
+            string what;
+            int other_bank;
+            longint expected;
+            slotted = EphTimingDdr5_4800;
+            slotted.two_ranks = MaxRanks > 1;
+            slotted.tras = 8'(76 + slot);
+            take_set(slotted);
+            other_bank = ((rank + other) % MaxRanks) * RankBanks + 10;
+            what = $sformatf("%s of rank %0d from slot %0d, %s of rank %0d", kinds[lead].name(),
+                             rank, slot, kinds[next].name(), (rank + other) % MaxRanks);
+            idle(IdleCycles);
+            place(CmdAct, other_bank, 0, "", clock);
+            idle(IdleCycles);
+            place(CmdAct, base + 5, FirstSlot, {what, ": ACT"}, clock_of_act);
+            row_pair(kinds[lead], BankBits'(base + 5), kinds[next], BankBits'(other_bank), what, first,
+                     clock);
+            if (first != clock_of_act + tras) begin
+              $fatal(1, "%s: first placed at clock %0d, expected %0d", what, first,
+                     clock_of_act + tras);
+            end
+            expected = first - longint'(slot) + longint'(DfiPhases);
+            if (other == 0) expected = longest('{expected, first + 2});
+            if (clock != expected) begin
+              $fatal(1, "%s: placed at clock %0d, expected %0d", what, clock, expected);
+            end
+            checks++;
+          end
+        end
+      end
+    end
+    idle(IdleCycles);
+  endtask
+
+  // A new set governs the spacings of earlier commands, both those still running and those that
+  // ran out under the old set.
+  task automatic new_set(input int rank);
+    eph_timing_t short_set;
+    eph_timing_t long_set;
+    longint refresh;
+    longint entry;
+    longint clock;
+    eph_cmd_e followers[2];
+    followers = '{CmdRefab, CmdPde};
+    short_set = EphTimingDdr5_4800;
+    short_set.two_ranks = MaxRanks > 1;
+    short_set.trfc = 10'd298;
+    short_set.trfcsb = 10'd186;
+    long_set = EphTimingDdr5_4800;
+    long_set.two_ranks = MaxRanks > 1;
+    long_set.tpd = 8'd61;
+    long_set.txp = 8'd57;
+    base = rank * RankBanks;
+
+    // tRFC to the next REFab and to PDE, from a REFab before the new set
+    for (int wait_cycles = 10; wait_cycles <= 90; wait_cycles += 80) begin
+      foreach (followers[follower]) begin
+        take_set(short_set);
+        idle(IdleCycles);
+        place(CmdRefab, base, 0, "", refresh);
+        idle(wait_cycles);
+        take_set(long_set);
+        place(followers[follower], base, 0, "", clock);
+        if (clock - refresh < trfc) begin
+          $fatal(1, "%s %0d clocks after a REFab, new tRFC %0d", followers[follower].name(),
+                 clock - refresh, trfc);
+        end
+        if (followers[follower] == CmdPde) place(CmdPdx, base, 0, "", clock);
+        checks++;
+      end
+    end
+
+    // power-down exit and the hold after it, each under a set loaded after its lead command
+    take_set(short_set);
+    idle(IdleCycles);
+    place(CmdPde, base, 0, "", entry);
+    take_set(long_set);
+    place(CmdPdx, base, 0, "", clock);
+    if (clock - entry < tpd) $fatal(1, "PDX %0d clocks after PDE, new tPD %0d", clock - entry, tpd);
+    take_set(short_set);
+    idle(IdleCycles);
+    place(CmdPde, base, 0, "", entry);
+    place(CmdPdx, base, 0, "", entry);
+    take_set(long_set);
+    place(CmdAct, base + 2, 0, "", clock);
+    if (clock - entry < txp) $fatal(1, "ACT %0d clocks after PDX, new tXP %0d", clock - entry, txp);
+    checks += 2;
+    idle(IdleCycles);
+  endtask
+
   // two ranks present: each rank alone, then the commands between them
   task automatic run_ranks();
     eph_timing_t both;
@@ -344,6 +476,8 @@ module tb_eph_timing;
     both.two_ranks = 1'b1;
     run_set(both, "rank 1", 1);
     run_set(both, "rank 0 beside rank 1", 0);
+    precharge_pairs(1);
+    new_set(1);
 
     // each spacing from each slot, both ways; tRCD sets the slot of the first command
     for (int lead = 0; lead < MaxRanks; lead++) begin
@@ -445,6 +579,9 @@ module tb_eph_timing;
     after_flush(CmdRd, 7, longest('{trcd, tccd_s, tccd_l, tcwl + longint'(BurstPhases) + twtr_l,
                                    tcwl + longint'(BurstPhases) + twtr_s}),
                 "rank read set, RD after flush", clock);
+
+    precharge_pairs(0);
+    new_set(0);
 
     if (MaxRanks > 1) run_ranks();
 
