@@ -44,8 +44,9 @@ Units
      - bank state table, ready stage, two select stages, issue, read and
        Write, Prep and Read modes, bank ownership, age cap
    * - timing engine
-     - ``eph_timing_engine``
-     - bank, bank-group and rank timers, four-ACT window, slot placement
+     - ``eph_timing_engine``, ``eph_timing_spacings``
+     - bank, bank-group and rank timers, four-ACT window, slot placement,
+       derived spacings, re-timing on a new timing set
    * - refresh and power
      - ``eph_refresh``, ``eph_power``
      - refresh debt in rounds, REFsb and REFab choice, postpone and pull-in,
@@ -930,11 +931,24 @@ Timing engine
 Timers count DRAM clocks. Per bank they track ACT to ACT, ACT to column, ACT
 to PRE, column to PRE, PRE to ACT and refresh to ACT. Per bank group they
 track tCCD_L, tCCD_L_WR, tRRD_L and tWTR_L. For the rank they track tCCD_S,
-tRRD_S, tWTR_S, the read-to-write turnaround, tFAW (the last four ACT times)
-and tRFC. The engine reports readiness four cycles ahead and places each
-issued command in the earliest legal slot of the four, keeping the slot after
-a two-clock command free, across the cycle boundary too. The derived spacings
-and the reset timing set are listed in the interface document.
+tRRD_S, tWTR_S, the read-to-write turnaround, tFAW (the last four ACT times),
+tRFC and tPPD (PRE or PREab to the next PRE or PREab). The engine reports
+readiness four cycles ahead and places each issued command in the earliest
+legal slot of the four, keeping the slot after a two-clock command free,
+across the cycle boundary too. The derived spacings and the reset timing set
+are listed in the interface document.
+
+``eph_timing_spacings`` registers the derived spacings and each timer's flush
+load (its longest spacing) from the working set. It also keeps a copy of the
+set's fields other than tREFI and fgr_mode. When the working set differs from
+the copy, the engine reports nothing ready and places nothing for three
+cycles, until the registered values carry the new set, and then loads every
+timer with its flush load. The power timers are loaded too, with tPD, tCSR and
+the longest of tXP, tXS and tCPDED. A LOAD_TIMING can follow a refresh or
+power command, and a spacing of that command that ran out under the old set
+may not have run out under the new one. The copy costs about 230 flops. It
+replaces a LOAD_TIMING pulse from the register unit, which the scheduler does
+not receive.
 
 Refresh
 -------
@@ -2991,8 +3005,8 @@ Timing engine
 Every per-bank timer is kept per bank id, and the per-bank-group timers
 (tRRD_L, tCCD_L, tCCD_L_WR, tWTR_L) per ``{rank, bg}``. The device-wide
 timers are kept per rank: tRRD_S, tFAW (the last four ACTs of the rank),
-tCCD_S, tWTR_S, the read-to-write turnaround, the entry timer with tRFC and
-tRFCsb, and the power timers (tPD, tCSR, and the hold of tCPDED, tXP and
+tCCD_S, tWTR_S, the read-to-write turnaround, tPPD, the entry timer with tRFC
+and tRFCsb, and the power timers (tPD, tCSR, and the hold of tCPDED, tXP and
 tXS). These constrain one device, so a command to one rank never loads
 another rank's device timers. Between ranks only the
 shared buses constrain commands. The CA bus keeps its rule that the slot

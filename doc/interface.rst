@@ -402,8 +402,13 @@ The controller derives these spacings:
      - tRTP
    * - WR to WR, same bank group
      - tCCD_L_WR
+   * - PRE or PREab to PRE or PREab, same rank
+     - 2 (tPPD)
    * - REFsb
      - counts as an ACT for tRRD and tFAW
+
+tPPD is fixed at 2 clocks and is not a field of the timing set. The block
+issues no PREsb.
 
 Every command is placed in the earliest legal slot, so no constraint is
 rounded up to a controller cycle. With the reset set, an isolated read hit
@@ -976,7 +981,19 @@ LOAD_TIMING checks the staging registers and, if they pass, copies them into
 the working set in one cycle and sets TIMING_LOADED. On the ECC build it
 also sends the next scrub line to the applied SCRUB_BASE. FILL writes zero
 data with valid check bits over the applied scrub range, and a fill runs
-from the accepted command until FILL_DONE. The checks are:
+from the accepted command until FILL_DONE.
+
+From an accepted LOAD_TIMING on, every spacing of the new set is met, also
+from commands issued before it. When the new set differs from the old one in
+any field other than tREFI and fgr_mode, the scheduler places no command in
+the first three cycles of the new set. In the third it treats every timing
+constraint, those of the power commands included, as if every command had
+just been issued to every bank, as after an init table. The first command
+after such a LOAD_TIMING therefore comes up to tXS + 3 clocks after that
+cycle (735 clocks with the reset set). A LOAD_TIMING that changes none of
+these fields leaves the running spacings as they are.
+
+The checks are:
 
 .. list-table:: LOAD_TIMING checks
    :header-rows: 1
