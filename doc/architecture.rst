@@ -345,7 +345,10 @@ because the tag window, rather than the queue, holds the trace buffer back.
    * - Prep
      - Write
      - P3 abort
-     - ``capture_critical``. The batch is dropped.
+     - ``capture_critical``, or ``batch_any`` low. The batch is dropped.
+       The batch bits show in the first Prep cycle and only shrink there,
+       so a batch that is empty or loses its last read to a REFsb ends Prep
+       at once.
    * - Read
      - Write
      - R2 batch done
@@ -406,7 +409,8 @@ and without any assumption on when the rest of the scheduler issues:
 * Read phase: a due read phase that is admitted leaves Write in the next
   cycle unless the machine is held.
 * Prep: Prep ends by P2 or P3 in the first cycle in which the machine is
-  not held after ``PrepLimit`` cycles in Prep without ``hold``.
+  not held after ``PrepLimit`` cycles in Prep without ``hold``, and by P3
+  in the cycle after one in which it is not held with no batch read.
 * Capture: Read with ``capture_critical`` and a write ready hit returns to
   Write in the first cycle in which the machine is not held and
   ``switch_ok`` is true, so within ``ModeIdleCycles`` + 1 cycles. While

@@ -1610,7 +1610,8 @@ queue check stays off until the batch is done.
    * - Prep
      - Write
      - P3 abort
-     - capture critical
+     - capture critical, or no batch read is left. A batch formed empty
+       ends Prep in its first cycle.
    * - Read
      - Write
      - R2 batch done

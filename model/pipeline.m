@@ -633,10 +633,11 @@ begin
     if switch_ok() & phase_allowed() & write_count() = 0 & queue_ready_hit(true) then return W3; endif;
     if switch_ok() & phase_allowed() & idle_cycles = IDLE_LIMIT & queue_ready_hit(true) then return W4; endif;
   elsif mode = PREP then
-    if switch_ok() & (batch_rows_open() | prep_cycles >= PREP_LIMIT | write_count() = 0) then
+    if switch_ok() & batch_left() &
+       (batch_rows_open() | prep_cycles >= PREP_LIMIT | write_count() = 0) then
       return P2;
     endif;
-    if capture_critical() then return P3; endif;
+    if capture_critical() | !batch_left() then return P3; endif;
   else
     if switch_ok() & !batch_left() & queue_ready_hit(false) then return R2; endif;
     if switch_ok() & !urgent_batch & capture_critical() & queue_ready_hit(false) then return R3; endif;

@@ -160,12 +160,12 @@ module eph_sched_mode
         end
         ModePrep: begin
           // The rows of batch reads in capture's own banks open only in Read, so the switch
-          // does not wait for a batch read to be a ready hit.
+          // does not wait for a batch read to be a ready hit. A batch shows with the mode and
+          // only shrinks in Prep, so an empty one returns to Write at once.
           if (switch_ok && batch_any &&
               (batch_all_hit || prep_cycles >= PrepWidth'(PrepLimit) || !write_any || late_batch))
             exit_next = ExitP2;
-          else if (capture_critical || (!batch_any && prep_cycles >= PrepWidth'(PrepLimit)))
-            exit_next = ExitP3;
+          else if (capture_critical || !batch_any) exit_next = ExitP3;
           else if (switch_ok && urgent_other) exit_next = ExitU;
         end
         ModeRead: begin
@@ -333,6 +333,11 @@ module eph_sched_mode
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mode == ModePrep && prep_cycles >= PrepWidth'(PrepLimit) && !hold && !urgent_held |=>
       mode != ModePrep);
+
+  // a Prep phase with no batch read ends in its next cycle
+  eph_mode_prep_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      mode == ModePrep && !batch_any && !hold && !urgent_held |=> mode != ModePrep);
 
   // capture bound: critical capture ends a read phase once a write is a ready hit
   eph_mode_capture_bound :

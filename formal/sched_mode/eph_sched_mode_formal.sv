@@ -209,6 +209,7 @@ module eph_sched_mode_formal
   logic empty_prev;
   logic [6:0] prep_age;
   logic prep_over_prev;
+  logic prep_empty_prev;
   logic late_batch;
   logic w5_phase;
   logic w5_end;
@@ -263,6 +264,7 @@ module eph_sched_mode_formal
       empty_prev <= 1'b0;
       prep_age <= '0;
       prep_over_prev <= 1'b0;
+      prep_empty_prev <= 1'b0;
       late_batch <= 1'b0;
       w5_phase <= 1'b0;
       late_gap <= 9'(FormalGap);
@@ -311,6 +313,7 @@ module eph_sched_mode_formal
       if (mode != ModePrep) prep_age <= '0;
       else if (!hold && prep_age != '1) prep_age <= prep_age + 1'b1;
       prep_over_prev <= mode == ModePrep && prep_age >= 7'(PrepLimit) && !held;
+      prep_empty_prev <= mode == ModePrep && !batch_any && !held;
       // a batch holding a late read or taken to Read by U, and the LateGap wait after a W5 phase
       if (mode_exit == ExitU && mode == ModeRead && !batch_drop) late_batch <= 1'b1;
       else late_batch <= !batch_form && !batch_drop && batch_any && (late_batch || batch_late);
@@ -377,6 +380,8 @@ module eph_sched_mode_formal
       if (scrub_phase) assert (mode != ModeWrite);
       // Prep bound
       if (prep_over_prev) assert (mode != ModePrep);
+      // a Prep phase without a batch read holds the bus for no cycle
+      if (prep_empty_prev) assert (mode == ModeWrite && mode_exit == ExitP3);
       // late-read bound: W5, or P2 on a late batch
       assert (late_wait <= 7'(ModeIdleCycles + 1));
       if (mode_exit == ExitW5) assert (late_gap_ok);
