@@ -232,9 +232,9 @@ line"):
 3. A bank has at most one owner (below). An owned bank takes column commands
    only while its owner hits the open row, and its PRE and ACT go only to
    the owner.
-4. A request that has waited ``age_cap`` cycles is urgent. The oldest urgent
-   request of both queues owns its bank and goes first among column and row
-   commands. A capture write that has waited ``capture_age_cap`` cycles goes
+4. A request that has waited ``age_cap`` cycles is urgent. The urgent
+   request accepted first, of both queues, owns its bank and goes first
+   among column and row commands. A capture write that has waited ``capture_age_cap`` cycles goes
    first among writes, but owns nothing and switches no mode.
 5. No ACT goes to a bank whose refresh has been requested, and column
    candidates of a bank index whose refresh is urgent are masked from the
@@ -248,16 +248,26 @@ Bank ownership
 
 A bank's owner is, in this order:
 
-1. the urgent owner, which is the oldest urgent request of either queue, if
-   it addresses the bank,
+1. the urgent owner, which is the urgent request of either queue accepted
+   first, if it addresses the bank,
 2. the read batch, in the Prep and Read states, if a batch read addresses
    the bank,
 3. nobody, and rules 1 and 2 decide.
 
 The urgent owner is found in two registered steps: each queue's age matrix
-gives its oldest urgent entry that is still pending, and the two entries'
-age counters are compared. The older one is the owner, and a read wins a
-tie. Its bank, row and queue are registered, so the owner is two cycles
+gives its oldest urgent entry that is still pending, and an order matrix
+across the queues tells which of the two was accepted first. The earlier
+one is the owner, and a read wins when both were accepted in the same
+cycle. The age counters cannot decide this, because they saturate at 4,095
+and no limit is set on a request's wait.
+
+The order matrix holds one bit for each pair of a read entry and a write
+entry, set when the read was accepted after the write. An entry's first
+occupied cycle is the only one in which its age is zero, so in that cycle
+a new read's row copies which write entries have a non-zero age, and a new
+write clears its column. The bit of the two oldest urgent entries is then
+read by their one-hot selects. The owner's bank, row and queue are
+registered, so the owner is two cycles
 behind the queues, which matters little for a request that has waited
 ``age_cap`` cycles. An owner whose bank is open on another row gets its PRE
 at once, without waiting for hits of either mode.

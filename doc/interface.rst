@@ -1529,9 +1529,11 @@ taken only when no request of the current mode hits the bank's open row.
 Row commands for requests of the other mode go only to banks that the
 current mode does not use.
 
-A request that has waited ``age_cap`` cycles is urgent. The oldest urgent
-request of both queues (a read on a tie) is the urgent owner. It owns its
-bank, goes first among column and row commands, and its PRE is issued
+A request that has waited ``age_cap`` cycles is urgent. Of the urgent
+requests of both queues, the one accepted first into its queue is the
+urgent owner. Of a read and a write accepted in the same cycle, the read
+counts as first. This order holds for waits of any length. The owner owns
+its bank, goes first among column and row commands, and its PRE is issued
 without waiting for hits. A capture write that has waited
 ``capture_age_cap`` cycles goes first among writes and owns nothing.
 
@@ -1670,12 +1672,22 @@ is lost. A host read that reaches LateAge eligible has its first R beat
 within 1,024 cycles unless, after it has waited 802 cycles, the scheduler is
 held, an urgent write switches the mode to Write, a stream FIFO reaches
 ``fifo_depth`` - 8 records, or a refresh of its bank index reaches the
-refresh limit. Two
-further bounds hold whenever no refresh, update, power state or
-init holds the bus and no batch read waits for its row. The urgent bound: the urgent owner, once it is a ready
-hit of the current mode with its timers met, issues within 8 cycles. The
-idle bound: the DFI carries no command for at most 24 cycles while either
-queue holds a ready hit whose timers are met.
+refresh limit.
+
+Two further bounds hold while no refresh, update, power state or init holds
+the bus. The urgent bound: the urgent owner, once it is a ready hit of the
+current mode with its timers met, issues within 8 cycles. The count
+restarts when another request becomes the owner. The idle bound: the DFI
+carries no command for more than 24 cycles while either queue holds a ready
+hit whose timers are met, and no batch read waits for its row. The
+following cases count as holding the bus or waiting for a row:
+
+* An update holds the bus from cycle r, the first cycle of its request,
+  until scheduling resumes after it.
+* A refresh holds the bus while ``switch_ok`` is false, from its request
+  until (tRFC + tRCD) / 4 + 8 cycles after it issues.
+* A batch read waits for its row until the timers of its RD are met after
+  its ACT, so tRCD counts as part of the wait.
 
 Power-down and self-refresh
 ---------------------------

@@ -135,12 +135,23 @@ module eph_queue_status
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   logic [Depth-1:0] capture_due;
+  logic [Depth-1:0] age_zero;
+  logic [Depth-1:0] entry_start;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       capture_due[i] = waiting[i] && capture[i] && (32'(age[i]) >= 32'(policy.capture_age_cap));
+      age_zero[i] = age[i] == '0;
+      entry_start[i] = insert_here[i] || (i >= PickDepth && !occupied[i]);
     end
   end
+
+  // the scheduler's order across the queues takes an occupied entry with a zero age as new
+  eph_status_age_zero_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ##1 (occupied & age_zero & ~$past(
+      entry_start
+  )) == '0);
 
   eph_status_insert_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) insert_valid |-> !full);

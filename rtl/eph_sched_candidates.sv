@@ -63,6 +63,7 @@ module eph_sched_candidates
     input logic [NumBanks-1:0] pre_look,
     input logic [NumBanks-1:0] rd_look,
     input logic [NumBanks-1:0] wr_look,
+    input logic [NumBanks-1:0] trcd_look,
     input logic [BanksPerGroup-1:0] refsb_look,
     input logic refab_look,
     input logic preab_look,
@@ -128,10 +129,12 @@ module eph_sched_candidates
 
     output logic queues_empty,
 
-    // for the assertions: ready hits whose timers are met, and batch reads waiting for a row
+    // for the assertions: ready hits whose timers are met, batch reads waiting for a row, and
+    // the urgent owner's entry
     output logic [WqDepth-1:0] wq_timed_hit,
     output logic [RqDepth-1:0] rq_timed_hit,
-    output logic batch_row_wait
+    output logic batch_row_wait,
+    output logic [EntryBits-1:0] owner_entry
 );
 
   // the scrub read is the last entry on the ECC build, never urgent and never waiting for
@@ -147,58 +150,87 @@ module eph_sched_candidates
   assign rq_host_urgent = rq_urgent & Host;
   assign last = scrub_phase ? '0 : Scrub;
 
-  // urgent owner: each queue's oldest urgent entry, then the older of the two, a read on a tie
+  // urgent owner: each queue's oldest urgent entry, then the one accepted first, a read on a tie
   logic write_oldest_valid;
+  logic [WqDepth-1:0] write_oldest_select;
   logic [WqIndexWidth-1:0] write_oldest_entry;
-  logic [AgeWidth-1:0] write_oldest_age;
   logic [BankBits-1:0] write_oldest_bank;
   logic [RowBits-1:0] write_oldest_row;
   logic read_oldest_valid;
+  logic [RqDepth-1:0] read_oldest_select;
   logic [RqIndexWidth-1:0] read_oldest_entry;
-  logic [AgeWidth-1:0] read_oldest_age;
   logic [BankBits-1:0] read_oldest_bank;
   logic [RowBits-1:0] read_oldest_row;
-  logic [EntryBits-1:0] owner_entry;
   logic [RowBits-1:0] owner_row;
   logic [BankBits-1:0] owner_bank;
   logic [NumBanks-1:0] urgent_bank;
   logic owner_open;
 
   eph_sched_oldest #(
-      .Depth(WqDepth),
-      .AgeWidth(AgeWidth)
+      .Depth(WqDepth)
   ) u_write_oldest (
       .clk(clk),
       .rst_n(rst_n),
       .pending(wq_pending),
       .urgent(wq_urgent),
       .older(wq_older),
-      .age(wq_age),
       .addr(wq_addr),
       .valid(write_oldest_valid),
+      .select(write_oldest_select),
       .entry(write_oldest_entry),
-      .entry_age(write_oldest_age),
       .entry_bank(write_oldest_bank),
       .entry_row(write_oldest_row)
   );
 
   eph_sched_oldest #(
-      .Depth(RqDepth),
-      .AgeWidth(AgeWidth)
+      .Depth(RqDepth)
   ) u_read_oldest (
       .clk(clk),
       .rst_n(rst_n),
       .pending(rq_pending),
       .urgent(rq_host_urgent),
       .older(rq_older),
-      .age(rq_age),
       .addr(rq_addr),
       .valid(read_oldest_valid),
+      .select(read_oldest_select),
       .entry(read_oldest_entry),
-      .entry_age(read_oldest_age),
       .entry_bank(read_oldest_bank),
       .entry_row(read_oldest_row)
   );
+
+  // Order across the queues. read_after[r][w] is set when read r was accepted after write w.
+  // The ages saturate at 4,095 and cannot order two requests that both waited that long, so the
+  // acceptance is taken from an occupied entry's first cycle, the only one in which its age is
+  // zero. A write's column clears then, and a read's row copies which writes are older.
+  logic [RqDepth-1:0] read_fresh;
+  logic [WqDepth-1:0] write_fresh;
+  logic [RqDepth-1:0][WqDepth-1:0] read_after;
+  logic read_later;
+
+  always_comb begin
+    for (int entry = 0; entry < RqDepth; entry++) read_fresh[entry] = rq_age[entry] == '0;
+    for (int entry = 0; entry < WqDepth; entry++) write_fresh[entry] = wq_age[entry] == '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_after <= '0;
+    end else begin
+      for (int read = 0; read < RqDepth; read++) begin
+        for (int write = 0; write < WqDepth; write++) begin
+          read_after[read][write] <= !write_fresh[write] &&
+              (read_fresh[read] || read_after[read][write]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    read_later = 1'b0;
+    for (int read = 0; read < RqDepth; read++) begin
+      read_later |= read_oldest_select[read] && (read_after[read] & write_oldest_select) != '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,8 +243,7 @@ module eph_sched_candidates
     end else begin
       logic read_first;
       logic [BankBits-1:0] bank;
-      read_first = read_oldest_valid &&
-          (!write_oldest_valid || read_oldest_age >= write_oldest_age);
+      read_first = read_oldest_valid && (!write_oldest_valid || !read_later);
       bank = read_first ? read_oldest_bank : write_oldest_bank;
       owner_valid <= read_oldest_valid || write_oldest_valid;
       owner_read  <= read_first;
@@ -245,6 +276,7 @@ module eph_sched_candidates
       .rq_due(rq_due),
       .rq_age(rq_age),
       .rq_bank(rq_bank),
+      .trcd_look(trcd_look),
       .mode(mode),
       .batch_form(batch_form),
       .join_form(join_form),
@@ -471,13 +503,33 @@ module eph_sched_candidates
   initial reset_seen = 1'b0;
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
-  logic [AgeWidth-1:0] owner_age;
+  // Acceptance stamps, exact for waits of any length: an entry's stamp follows the cycle count
+  // less its age until the age saturates, and is then kept.
+  longint stamp_cycle;
+  longint write_stamp[WqDepth];
+  longint read_stamp[RqDepth];
+  longint owner_stamp;
   logic owner_live;
   logic older_left;
   int older_entry;
-  int older_age;
+  longint older_stamp;
   logic [1:0][WqDepth-1:0] wq_urgent_past;
   logic [1:0][RqDepth-1:0] rq_urgent_past;
+  logic [RqDepth-1:0][WqDepth-1:0] order_wrong;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_cycle <= 0;
+    end else begin
+      stamp_cycle <= stamp_cycle + 1;
+      for (int entry = 0; entry < WqDepth; entry++) begin
+        if (wq_age[entry] != '1) write_stamp[entry] <= stamp_cycle - longint'(wq_age[entry]);
+      end
+      for (int entry = 0; entry < RqDepth; entry++) begin
+        if (rq_age[entry] != '1) read_stamp[entry] <= stamp_cycle - longint'(rq_age[entry]);
+      end
+    end
+  end
 
   // the owner is found from flags two cycles old, so only requests urgent since then count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -497,39 +549,53 @@ module eph_sched_candidates
     read_counted = rq_host_urgent & rq_urgent_past[0] & rq_urgent_past[1];
     owner_live = owner_valid && (owner_read ? rq_host_urgent[owner_entry[RqIndexWidth-1:0]] :
                                               wq_urgent[owner_entry[WqIndexWidth-1:0]]);
-    owner_age = owner_read ? rq_age[owner_entry[RqIndexWidth-1:0]] :
-                             wq_age[owner_entry[WqIndexWidth-1:0]];
+    owner_stamp = owner_read ? read_stamp[owner_entry[RqIndexWidth-1:0]] :
+                               write_stamp[owner_entry[WqIndexWidth-1:0]];
     older_left = 1'b0;
     older_entry = -1;
-    older_age = 0;
+    older_stamp = 0;
     for (int entry = 0; entry < WqDepth; entry++) begin
-      if (write_counted[entry] && wq_age[entry] > owner_age) begin
+      if (write_counted[entry] && write_stamp[entry] < owner_stamp) begin
         older_left  = 1'b1;
         older_entry = entry;
-        older_age   = int'(wq_age[entry]);
+        older_stamp = write_stamp[entry];
       end
     end
     for (int entry = 0; entry < RqDepth; entry++) begin
-      if (read_counted[entry] &&
-          (rq_age[entry] > owner_age || (!owner_read && rq_age[entry] == owner_age))) begin
+      if (read_counted[entry] && (read_stamp[entry] < owner_stamp ||
+                                  (!owner_read && read_stamp[entry] == owner_stamp))) begin
         older_left  = 1'b1;
         older_entry = 100 + entry;
-        older_age   = int'(rq_age[entry]);
+        older_stamp = read_stamp[entry];
       end
     end
   end
 
-  // the urgent owner, while it waits, is the oldest urgent request of both queues
+  // the order bit of every pending pair past its first cycle matches the stamps
+  always_comb begin
+    for (int read = 0; read < RqDepth; read++) begin
+      for (int write = 0; write < WqDepth; write++) begin
+        order_wrong[read][write] = rq_pending[read] && wq_pending[write] && !read_fresh[read] &&
+            !write_fresh[write] &&
+            read_after[read][write] != (read_stamp[read] > write_stamp[write]);
+      end
+    end
+  end
+
+  eph_sched_order_stamps :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) order_wrong == '0);
+
+  // the urgent owner, while it waits, is the urgent request of both queues accepted first
   eph_sched_owner_oldest :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) owner_live |-> !older_left)
   else
     $error(
-        "owner %s entry %0d age %0d is not the oldest urgent request: entry %0d age %0d",
+        "owner %s entry %0d accepted at %0d is not the first urgent request: entry %0d at %0d",
         owner_read ? "read" : "write",
         owner_entry,
-        owner_age,
+        owner_stamp,
         older_entry,
-        older_age
+        older_stamp
     );
 
   // the scrub read is never the urgent owner, and at most one write-back is queued. A freed entry

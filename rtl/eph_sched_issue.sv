@@ -39,7 +39,6 @@ module eph_sched_issue
     output eph_bank_evt_t bank_evt,
     output logic col_issue_valid,
     output eph_col_issue_t col_issue,
-    output logic col_issue_urgent,
     output logic ref_done_valid,
     output eph_ref_req_t ref_done,
     output logic pwr_done,
@@ -129,7 +128,6 @@ module eph_sched_issue
       dfi_cmd <= '0;
       col_issue_valid <= 1'b0;
       col_issue <= '0;
-      col_issue_urgent <= 1'b0;
       issue_evt_valid <= 1'b0;
       issue_evt <= '0;
       ref_done_valid <= 1'b0;
@@ -170,7 +168,6 @@ module eph_sched_issue
       col_issue.write <= s3_col.write;
       col_issue.phase <= col_slot;
       col_issue.entry <= s3_col.entry;
-      col_issue_urgent <= col_ok && s3_col.urgent;
       evt <= col_class;
 
       issue_evt_valid <= row_ok && s3_row.cmd inside {CmdAct, CmdPre, CmdPreab, CmdRefab};

@@ -2,7 +2,6 @@ module eph_sched_oldest
   import eph_pkg::*;
 #(
     parameter int unsigned Depth = 64,
-    parameter int unsigned AgeWidth = 12,
     localparam int unsigned IndexWidth = $clog2(Depth)
 ) (
     input logic clk,
@@ -11,7 +10,6 @@ module eph_sched_oldest
     input logic [Depth-1:0] pending,
     input logic [Depth-1:0] urgent,
     input logic [Depth-1:0][Depth-1:0] older,
-    input logic [Depth-1:0][AgeWidth-1:0] age,
     // the column does not decide the owner
     /* verilator lint_off UNUSEDSIGNAL */
     input eph_dram_addr_t [Depth-1:0] addr,
@@ -19,8 +17,8 @@ module eph_sched_oldest
 
     // the oldest urgent entry of the previous cycle, if it is still urgent
     output logic valid,
+    output logic [Depth-1:0] select,
     output logic [IndexWidth-1:0] entry,
-    output logic [AgeWidth-1:0] entry_age,
     output logic [BankBits-1:0] entry_bank,
     output logic [RowBits-1:0] entry_row
 );
@@ -48,14 +46,13 @@ module eph_sched_oldest
   always_comb begin
     live = oldest & urgent;
     valid = live != '0;
+    select = live;
     entry = '0;
-    entry_age = '0;
     entry_bank = '0;
     entry_row = '0;
     for (int index = 0; index < Depth; index++) begin
       if (live[index]) begin
         entry |= IndexWidth'(index);
-        entry_age |= age[index];
         entry_bank |= eph_bank_id(addr[index].bg, addr[index].bank);
         entry_row |= addr[index].row;
       end

@@ -203,6 +203,7 @@ module eph_scheduler
   logic [WqDepth-1:0] wq_timed_hit;
   logic [RqDepth-1:0] rq_timed_hit;
   logic batch_row_wait;
+  logic [EntryBits-1:0] owner_entry;
 
   eph_sched_candidates #(
       .CFG(CFG)
@@ -245,6 +246,7 @@ module eph_scheduler
       .pre_look(pre_look),
       .rd_look(rd_look),
       .wr_look(wr_look),
+      .trcd_look(trcd_look),
       .refsb_look(refsb_look),
       .refab_look(refab_look),
       .preab_look(preab_look),
@@ -301,7 +303,8 @@ module eph_scheduler
       .queues_empty(queues_empty),
       .wq_timed_hit(wq_timed_hit),
       .rq_timed_hit(rq_timed_hit),
-      .batch_row_wait(batch_row_wait)
+      .batch_row_wait(batch_row_wait),
+      .owner_entry(owner_entry)
   );
 
   // the scrub read is not a waiting read for refresh or the fill
@@ -420,8 +423,6 @@ module eph_scheduler
   );
 
   // select 3 and the DFI outputs
-  logic col_issue_urgent;
-
   eph_sched_issue u_issue (
       .clk(clk),
       .rst_n(rst_n),
@@ -453,7 +454,6 @@ module eph_scheduler
       .bank_evt(bank_evt),
       .col_issue_valid(col_issue_valid),
       .col_issue(col_issue),
-      .col_issue_urgent(col_issue_urgent),
       .ref_done_valid(ref_done_valid),
       .ref_done(ref_done),
       .pwr_done(pwr_done),
@@ -470,27 +470,27 @@ module eph_scheduler
   initial reset_seen = 1'b0;
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
-  // Bounds. A ready hit is counted only while nothing holds the bus, its bank index has no
-  // refresh request and no batch read waits for its row. Its timers are met when the timing
-  // engine's readiness allows its column command.
+  // Bounds. Neither is claimed while the scheduler is held, a power state is requested or
+  // held, an update is prepared (from its request on) or a refresh holds a new phase. The idle
+  // bound is not claimed either while a batch read waits for its row or for tRCD after its ACT.
+  // A ready hit counts once its bank index has no refresh request and its column timers are met.
   localparam logic [RqDepth-1:0] Scrub = (CFG.ecc != 0) ? {1'b1, (RqDepth - 1)'(0)} : '0;
 
   logic dfi_idle;
-  logic [RqDepth-1:0] rq_host_urgent;
   logic [WqDepth-1:0] wq_free_hit;
   logic [RqDepth-1:0] rq_free_hit;
+  logic bus_free;
   logic hit_waits;
-  logic urgent_waits;
-  logic urgent_issued;
+  logic owner_waits;
+  logic owner_issued;
+  logic owner_same;
+  logic [EntryBits+1:0] owner_last;
   int unsigned idle_run;
   int unsigned refresh_recent;
   int unsigned urgent_run;
   logic mode_prev;
   logic column_seen;
   int unsigned switch_age;
-
-  // the scrub read is never urgent
-  assign rq_host_urgent = rq_urgent & ~Scrub;
 
   always_comb begin
     dfi_idle = 1'b1;
@@ -506,15 +506,18 @@ module eph_scheduler
     end
     // A switch's target hit can be closed by a refresh before the phase's first column command;
     // the phase then cannot end before that command, which waits for the refresh (tRFCsb or
-    // tRFC). The idle bound is not claimed there.
-    hit_waits = !hold && !pwr_hold && !pwr_valid && (wq_free_hit != '0 || rq_free_hit != '0) &&
-        !(!switch_ok && (ref_valid || refresh_recent != 0)) && !batch_row_wait;
-    urgent_waits = !hold && !pwr_hold && !pwr_valid &&
-        (mode_write ? (wq_free_hit & wq_urgent) != '0 : (rq_free_hit & rq_host_urgent) != '0);
-    // a column command counts as urgent if it was picked as urgent or its request is urgent now
-    urgent_issued = col_issue_valid && col_issue.write == mode_write && (col_issue_urgent ||
-        (col_issue.write ? wq_urgent[col_issue.entry[WqIndexWidth-1:0]] :
-                           rq_host_urgent[col_issue.entry[RqIndexWidth-1:0]]));
+    // tRFC). The refresh holds the bus there.
+    bus_free = !hold && !pwr_hold && !pwr_valid && !update_prepare &&
+        !(!switch_ok && (ref_valid || refresh_recent != 0));
+    hit_waits = bus_free && (wq_free_hit != '0 || rq_free_hit != '0) && !batch_row_wait;
+
+    // the urgent owner, a ready hit of the current mode with its timers met
+    owner_waits = bus_free && owner_valid && owner_read != mode_write &&
+        (owner_read ? rq_free_hit[owner_entry[RqIndexWidth-1:0]] :
+                      wq_free_hit[owner_entry[WqIndexWidth-1:0]]);
+    owner_issued = col_issue_valid && col_issue.write == !owner_read &&
+        col_issue.entry == owner_entry;
+    owner_same = owner_last == {owner_valid, owner_read, owner_entry};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -522,6 +525,7 @@ module eph_scheduler
       idle_run <= 0;
       refresh_recent <= 0;
       urgent_run <= 0;
+      owner_last <= '0;
       mode_prev <= 1'b0;
       column_seen <= 1'b1;
       switch_age <= ModeIdleCycles;
@@ -530,7 +534,10 @@ module eph_scheduler
       // cycles of tRFC after a refresh, plus the ACT and column command behind it
       if (ref_done_valid) refresh_recent <= (int'(timing.trfc) + int'(timing.trcd)) / DfiPhases + 8;
       else if (refresh_recent != 0) refresh_recent <= refresh_recent - 1;
-      urgent_run <= (urgent_waits && !urgent_issued) ? urgent_run + 1 : 0;
+      // the run restarts when the owner changes
+      if (!owner_waits || owner_issued) urgent_run <= 0;
+      else urgent_run <= owner_same ? urgent_run + 1 : 1;
+      owner_last <= {owner_valid, owner_read, owner_entry};
       mode_prev <= mode_write;
       if (mode_write != mode_prev) column_seen <= col_issue_valid;
       else if (col_issue_valid) column_seen <= 1'b1;
@@ -576,8 +583,7 @@ module eph_scheduler
   eph_sched_idle_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) idle_run <= IdleBound);
 
-  // an urgent ready hit of the current mode with its timers met issues within UrgentBound
-  // cycles: the oldest first, so while any waits an urgent column command issues at least every
+  // the urgent owner, once a ready hit of the current mode with its timers met, issues within
   // UrgentBound cycles
   eph_sched_urgent_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) urgent_run <= UrgentBound);

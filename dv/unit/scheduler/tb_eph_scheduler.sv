@@ -1456,10 +1456,13 @@ module tb_eph_scheduler;
     int second_time;
     int first_row;
     int act_time;
+    bit write_first;
     policy.age_cap = 12'd100;
     policy.batch_time = 16'd64;
+    write_first = order inside {0, 3};
     restart($sformatf("urgent owner across both queues, %s", order == 0 ? "write older" :
-                      order == 1 ? "read older" : "same age"));
+                      order == 1 ? "read older" : order == 2 ? "same age" :
+                      "write older, both past the largest age"));
     hold = 1'b1;
     step(4);
     if (order == 1) push(0, 3, 20, 2, r);
@@ -1467,13 +1470,14 @@ module tb_eph_scheduler;
     if (order != 2) step(5);
     if (order == 1) push(1, 3, 10, 1, w);
     else push(0, 3, 20, 2, r);
-    step(int'(policy.age_cap) + 20);
+    // order 3 holds both past the saturated age, which no longer tells them apart
+    step((order == 3) ? AgeMax + 100 : int'(policy.age_cap) + 20);
     hold = 1'b0;
     wait_issue(w, 600, "owner");
     wait_issue(r, 600, "owner");
-    first_time = (order == 0) ? issue_time[w] : issue_time[r];
-    second_time = (order == 0) ? issue_time[r] : issue_time[w];
-    first_row = (order == 0) ? 10 : 20;
+    first_time = write_first ? issue_time[w] : issue_time[r];
+    second_time = write_first ? issue_time[r] : issue_time[w];
+    first_row = write_first ? 10 : 20;
     act_time = find_log(CmdAct, 3, 0);
     if (act_time == Never || cmd_log[find_index(CmdAct, 3)].row != first_row)
       $fatal(1, "owner: bank 3 first opened for row %0d, not the older request's %0d",
@@ -1825,6 +1829,7 @@ module tb_eph_scheduler;
   `include "tb_refresh_in_flight.svh"
   `include "tb_read_service.svh"
   `include "tb_scrub.svh"
+  `include "tb_bounds.svh"
 
   initial begin
     timing = EphTimingDdr5_4800;
@@ -1889,6 +1894,7 @@ module tb_eph_scheduler;
     test_urgent_owner(0);
     test_urgent_owner(1);
     test_urgent_owner(2);
+    test_urgent_owner(3);
     test_urgent_owner_handoff();
     test_refresh_beside_owner(0);
     test_refresh_beside_owner(1);
@@ -1914,6 +1920,8 @@ module tb_eph_scheduler;
     test_update_steps();
     test_update_own_busy();
     test_own_safe();
+    test_prep_empty();
+    test_batch_trcd_wait();
     if (CFG.ecc != 0) test_scrub();
 
     if (violations != 0) $fatal(1, "%0d violations", violations);
