@@ -1280,3 +1280,102 @@ two ranks (``make test-unit-timing-ranks``) is written, and it passes.
      - low
      - The variable is ``RANKS=2``.
      - ``make synth RANKS=2``
+
+Review of the released RTL
+--------------------------
+
+A review of the RTL and constraints of the release found the faults below.
+Each was fixed in the RTL or the flow, and the rule it broke is stated in the
+interface.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - Capture with host reads to random rows gives a PRE in slot 3 of one
+       cycle and a PRE in slot 0 of the next, one clock apart, where DDR5
+       needs tPPD (2 clocks) between precharges of a rank.
+     - high
+     - A per-rank 2-clock timer from every PRE and PREab, placed like the
+       other spacings and part of the look-ahead. The device model checks
+       it.
+     - precharge_spacing, every capture test with host reads; timing unit
+       testbench and proof
+   * - V2
+     - Prep with a batch that is empty when it shows holds the bus for
+       ``PrepLimit`` (64) cycles while reads are ready hits, past the idle
+       bound.
+     - medium
+     - P3 takes Prep with an empty batch back to Write at once.
+     - scheduler unit testbench; ecc_prep_empty_batch
+   * - V3
+     - The idle bound assertion fires after an update's read phase and
+       while a batch read waits for tRCD, and the urgent bound assertion
+       counts one run across different and non-owner urgent requests.
+     - low
+     - Both assertions check the bounds as stated, and the interface's
+       exception list names the two idle cases.
+     - scheduler unit testbench; batch_read_row_wait,
+       urgent_capture_writes, update_read_phase_idle
+   * - V4
+     - A LOAD_TIMING that lengthens tRFC soon after a REFab lets the next
+       REFab and a PDE follow at the old spacing.
+     - high
+     - A changed set holds the engine for three cycles and then re-times
+       every timer as after an init table.
+     - load_timing_retime; timing unit testbench and proof
+   * - V5
+     - An init table RD or WR gets no read enables or write data, so the
+       device writes from an undriven bus.
+     - high
+     - RD and WR are refused at the table's word-0 write, as REFsb is.
+     - init_table_column_refused; register control unit testbench
+   * - V6
+     - Window claims the REFsb of capture's index in the cycle in which
+       ``dfi_phyupd_req`` rises, and the request follows below the limit
+       while the update is prepared.
+     - medium
+     - The Claim step requests only while no update is prepared, or at
+       the limit.
+     - capture_refresh_update_prepare; power unit testbench
+   * - V7
+     - A REFsb of another index is requested below the limit while a read
+       is near late, because the exemption looked at the own state and not
+       at the request picked.
+     - medium
+     - The exemptions key on the request picked.
+     - near_late_other_refresh; power unit testbench
+   * - V8
+     - A controller update interval of 1 or 2 cycles keeps the bus in
+       updates, and the refresh debt passes the limit.
+     - high
+     - A due controller update is not started while the debt is at the
+       limit.
+     - update_every_cycle_refresh, update_every_two_cycles_refresh; power
+       unit testbench
+   * - V9
+     - Once a write's and a read's ages both saturate at 4,095, the urgent
+       owner moves to the younger read.
+     - medium
+     - A read-by-write order matrix orders the two queues' oldest urgent
+       requests by acceptance for waits of any length.
+     - urgent_owner_long_wait; scheduler unit testbench
+   * - V10
+     - ARM during the first init table gives CMD_ERROR 7 instead of 1.
+     - low
+     - Every command's checks follow the order of its refusal rows.
+     - command_refusal_order; register control unit testbench
+   * - V11
+     - The layouts' ports have no driving cell or load, and the whole
+       design's equivalence check ran with its pulse guard off.
+     - medium
+     - Inputs are driven by a cell behind a register and outputs carry a
+       load of pins and wire. The guard is on, with plain controls for the
+       reset synchronizer's clears.
+     - ``make pnr``, ``make equiv``
