@@ -44,6 +44,16 @@ if {[llength $shallow_register_inputs] > 0} {
     $shallow_register_inputs
 }
 
+# input drive
+# Every input but clock and reset is driven as from a register of the next unit: a small buffer
+# (BUFx2) behind a DFFHQNx1 output, whose edge is about 30 ps at the slow corner with that load.
+set driven_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_name $port] ne "rst_n"} { lappend driven_inputs $port }
+}
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y -input_transition_rise 30 -input_transition_fall 30 \
+  $driven_inputs
+
 # outputs
 # max: the loading side's share of the path and its register's setup, 30% of the period
 # min: a loading register straight at the port, which holds its input for its hold time
@@ -51,6 +61,11 @@ set_output_delay -max [expr {0.30 * $clock_period}] -clock clk -reference_pin $r
   [all_outputs]
 set_output_delay -min [expr {-$register_hold}] -clock clk -reference_pin $reference_clock_pin \
   [all_outputs]
+
+# output load
+# Each output drives the pins of four typical cells at the next unit (0.6 fF each) and 20 um of
+# signal wire (0.17 fF/um), 5.8 fF in all.
+set_load 5.8 [all_outputs]
 
 # a unit's rst_n comes from the last stage of the reset synchronizer and is timed like any port. At the
 # top, rst_n is asynchronous and enters only the synchronizer, whose two stages take up its release.
