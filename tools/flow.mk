@@ -116,9 +116,10 @@ pnr-report:
 
 # equiv: synthesized netlists against the RTL; equiv-routed: the layouts' netlists
 EQ_UNITS ?= $(SYNTH_UNITS) eph_dmc
-# the top's reset synchronizer drives the clears, and its stages have no partner register in the
-# reference, so the pulse rule is off for the whole design
-EQ_RUN = EQCHECK=$(EQCHECK) EQCHECK_THREADS=$(JOBS) EQCHECK_KEYS="$$([ $(1) = eph_dmc ] && echo 'control_rule: off')" tools/eqcheck_job.sh $(1) $(SYNTH_DIR)/$(1) $(2) $(BUILD)/eqcheck$(FLOW_SUFFIX)/$(1)/$(3) $(ASAP7_SLOW_LIBS) \
+# The top's clears come from its reset synchronizer, whose stages have no partner register in the
+# reference. The pulse rule stays on there, with controls: plain, which admits clears from one
+# synchronizer and clocks through buffers and clock gates alone.
+EQ_RUN = EQCHECK=$(EQCHECK) EQCHECK_THREADS=$(JOBS) EQCHECK_KEYS="$$([ $(1) = eph_dmc ] && echo 'controls: plain')" tools/eqcheck_job.sh $(1) $(SYNTH_DIR)/$(1) $(2) $(BUILD)/eqcheck$(FLOW_SUFFIX)/$(1)/$(3) $(ASAP7_SLOW_LIBS) \
   $(ASAP7_MACRO_LIBS)
 
 equiv: synth
