@@ -14,6 +14,8 @@ module eph_sched_pick
     /* verilator lint_on UNUSEDSIGNAL */
     input logic hold,
     input logic mode_write,
+    input logic owner_valid,
+    input logic owner_read,
 
     // ready stage registers
     input logic [WqDepth-1:0] wq_col,
@@ -230,12 +232,18 @@ module eph_sched_pick
     end
     if (s3_col_live.valid || s3_row_live.valid) pwr_ok.valid = 1'b0;
 
-    // Urgent first, then owned, current and other, and a tie goes to the current mode. An old
-    // capture write goes first among writes only, so in Read it ranks as other.
+    // Urgent first, then owned, current and other. Two urgent requests go the urgent owner's
+    // way, since each queue's oldest urgent request is the owner whenever its command is ready,
+    // and any other tie goes to the current mode. An old capture write goes first among writes
+    // only, so in Read it ranks as other.
     if (!mode_write && wq_row_ok.cls == ClassReserved) wq_row_ok.cls = ClassOther;
     if (wq_row_ok.valid && rq_row_ok.valid) begin
-      take_write = (wq_row_ok.cls > rq_row_ok.cls) ||
-          (wq_row_ok.cls == rq_row_ok.cls && mode_write);
+      if (wq_row_ok.cls == ClassUrgent && rq_row_ok.cls == ClassUrgent && owner_valid) begin
+        take_write = !owner_read;
+      end else begin
+        take_write = (wq_row_ok.cls > rq_row_ok.cls) ||
+            (wq_row_ok.cls == rq_row_ok.cls && mode_write);
+      end
     end else begin
       take_write = wq_row_ok.valid;
     end

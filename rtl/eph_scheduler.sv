@@ -401,6 +401,8 @@ module eph_scheduler
       .timing(timing),
       .hold(hold),
       .mode_write(mode_write),
+      .owner_valid(owner_valid),
+      .owner_read(owner_read),
       .wq_col(r_wq_col),
       .wq_col_class(r_wq_col_class),
       .wq_row(r_wq_row),
