@@ -402,6 +402,69 @@ Weaknesses found
      - ``dv/coverage.vlt`` leaves the testbench's own lines out of the
        coverage build, so that its C++ builds within the machine's memory.
        Cover point bins of the testbench are still counted.
+   * - RUN_INIT waiting for a power state to end
+     - A RUN_INIT accepted in power-down or self-refresh waits for the bus
+       with INIT_BUSY low, so until its table starts ARM, LOAD_TIMING, a
+       staging or table write and a second RUN_INIT are accepted. A table
+       changed in that gap plays as changed, and an ARM lets it play during
+       capture. This was found by reading the register and init RTL. No test
+       makes the case, and the refusal rows do not yet count a waiting
+       RUN_INIT as init running.
+   * - short controller update intervals
+     - A controller update is not started while the refresh debt is at
+       ``refresh_limit``, so the debt stays within the limit at any
+       ``ctrlupd_interval`` (update_every_cycle_refresh,
+       update_every_two_cycles_refresh). Below about 1,024 cycles the
+       updates still take most of the bus. Host reads then waited up to
+       2,983 cycles at an interval of 1 on the unmended RTL, and the REFsb
+       of capture's index can be expected to come from Forced, which the
+       loss budget does not cover (not measured). No bound is claimed for
+       such settings, and UPDATE accepts them.
+   * - controller update acknowledged late
+     - A controller update started just below the limit holds the bus
+       until ``dfi_ctrlupd_ack``. The refresh bound assumes the ack within
+       128 cycles, as ``ForceLead`` does for PHY updates. A PHY that takes
+       longer can take the debt past the limit.
+   * - refresh during a later init table
+     - A RUN_INIT after the first keeps the refresh account, and the rounds
+       that fall due while its table plays are paid after it. A table whose
+       waits add up to more than the postponement left takes the debt past
+       ``refresh_limit``. Firmware must keep later tables short.
+   * - bounds during an update's preparation
+     - The idle and urgent bound assertions count no cycle from the update's
+       request to the end of its quiesce, which may last ``phyupd_limit``
+       (1,796) cycles, because the interface lets an update hold the bus
+       from cycle r. A stall of the drain before the update's stop is
+       therefore caught only by the update's grant limit.
+   * - MRR data
+     - The init player keeps the data bus free for an MRR's data but raises
+       no read enable for it, and the device model returns no MRR data, so
+       a table MRR reads nothing back.
+   * - re-timing on a new timing set
+     - The register unit exports no pulse for an accepted LOAD_TIMING, so
+       the timing engine keeps a copy of the working set (about 230 flops)
+       and re-times its timers when the set changes. A changed set holds
+       every command for three cycles and then for up to tXS + 3 clocks.
+       The engine's proof switches between two sets whose spacings are at
+       most 24 clocks, and does not cover the reset set's values.
+   * - tPPD at the top level
+     - precharge_spacing found one pair of precharges one clock apart on
+       seed 1 of the unmended RTL, so a change in the pick rhythm could hide
+       the fault from it. zero_loss_short and update_on_capture_refresh
+       also found it. tPPD is checked per rank only by the timing engine's
+       unit testbench and proof, because the device model has no rank.
+   * - review cases made in the unit testbench alone
+     - The idle bound cases after an update's read phase and of a batch
+       read waiting for tRCD, and the urgent bound across non-owner
+       requests, were not made at the top level. batch_read_row_wait and
+       urgent_capture_writes, written for them, passed on the unmended RTL.
+       The scheduler unit testbench makes the first two and the empty Prep
+       batch, and fails on the unmended RTL.
+   * - losses at settings outside the zero-loss load
+     - near_late_other_refresh (tREFI 1,509 clocks, ``refresh_limit`` 2)
+       lost 8,937 records and urgent_capture_writes (``age_cap`` 88) 3,134
+       on seed 1. Zero loss is stated for the reset values only, so both
+       tests check the buffer image only when no record was lost.
 
 Features not yet built
 ----------------------
