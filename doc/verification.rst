@@ -344,11 +344,13 @@ listed in the known issues.
      - read phase cut by capture pressure
    * - update_in_batch
      - under the zero-loss load with one stream at skew 512, a PHY update
-       requested 1 + 7k cycles (k = 0 to 7) after the admission pulse
+       requested k mod 4 cycles (k = 0 to 7) after the admission pulse
        (``batch_form``) of the first P1 once 32 reads are sent in a read
-       phase and writes have resumed: in at least two trials
-       ``update_prepare`` rises in Write or Prep with batch reads set
-       (pipeline model case PM4)
+       phase and writes have resumed, or at the end of Prep if that comes
+       first: in at least two trials ``update_prepare`` rises in Write or
+       Prep with batch reads set (pipeline model case PM4). The batch's
+       rows are mostly opened in Write before P1, so Prep lasts only a few
+       cycles
      - update arriving in Prep with a full batch
    * - late_phase_capture_refresh
      - under the zero-loss streams and host load, with ``read_headroom`` at

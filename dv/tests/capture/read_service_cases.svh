@@ -497,9 +497,12 @@
   int rs_prepare_size = 0;
   longint rs_prepare_cycle = -1;
   logic rs_prepare_before = 1'b0;
+  longint rs_prep_exits[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (probe_mode == eph_sched_pkg::ModePrep && probe_mode_next != eph_sched_pkg::ModePrep)
+        rs_prep_exits.push_back(cycle);
       if (probe_update_prepare && !rs_prepare_before) begin
         rs_prepare_mode = probe_mode;
         rs_prepare_batch = rs_batch_reads();
@@ -513,7 +516,8 @@
   // a PHY update requested while a full read batch is formed and its rows opened, so that the quiesce falls
   // in its read phase, with one stream at the largest skew and the zero-loss host load. The reads arrive in
   // a read phase, so that the next P1 takes a full read queue, and the request follows that P1's admission
-  // pulse by a delay swept across Prep.
+  // pulse by a delay swept across Prep. The batch's rows are mostly opened in Write before P1, so Prep lasts
+  // a few cycles and the delay steps by one cycle.
   task automatic test_update_in_batch();
     int trials = 8;
     int met = 0;
@@ -532,17 +536,21 @@
       int phases;
       int rds;
       bit in_prep;
+      longint prep_exit = -1;
 
       while (rs_rd_cycle.size() == 0 || rs_rd_cycle[$] < cycle - 1) @(posedge clk);
       rs_batch(CFG.rq_depth, 0, 0, batch);
       while (rs_wr_cycle[$] < rs_rd_cycle[$]) @(posedge clk);
       formed = cycle;
       do @(posedge clk);
-      while (!(probe_batch_form && probe_mode != eph_sched_pkg::ModeRead) &&
-             cycle - formed < 4000);
+      while (!(probe_batch_form && probe_mode == eph_sched_pkg::ModeWrite &&
+               probe_mode_next == eph_sched_pkg::ModePrep) && cycle - formed < 4000);
       cap_expect(cycle - formed < 4000, $sformatf("trial %0d: no P1 within 4000 cycles of the reads", trial));
       formed = cycle;
-      wait_cycles(1 + 7 * trial);
+      repeat (trial % 4) begin
+        @(posedge clk);
+        if (probe_mode != eph_sched_pkg::ModePrep) break;
+      end
       request = cycle;
       phy_update(RsUpdateHold, int'(cfg_policy.phyupd_limit));
       rs_wait_rds(batch, last_rd);
@@ -551,9 +559,11 @@
       in_prep = rs_prepare_cycle >= request && rs_prepare_batch != 0 &&
                 rs_prepare_mode inside {eph_sched_pkg::ModeWrite, eph_sched_pkg::ModePrep};
       if (in_prep) met++;
-      $display("update_in_batch: trial %0d: last AR %0d, P1 %0d (batch_size %0d), update prepared from %0d in %0s with %0d batch reads, first batch RD %0d, last %0d, %0d RDs in %0d phases",
-               trial, batch[$].accept_cycle, formed, rs_prepare_size, rs_prepare_cycle, rs_prepare_mode.name(),
-               rs_prepare_batch, first_rd, last_rd, rds, phases);
+      foreach (rs_prep_exits[i])
+        if (prep_exit < 0 && rs_prep_exits[i] > formed) prep_exit = rs_prep_exits[i];
+      $display("update_in_batch: trial %0d: last AR %0d, P1 %0d (batch_size %0d), Prep left at %0d, update requested at %0d and prepared from %0d in %0s with %0d batch reads, first batch RD %0d, last %0d, %0d RDs in %0d phases",
+               trial, batch[$].accept_cycle, formed, rs_prepare_size, prep_exit, request, rs_prepare_cycle,
+               rs_prepare_mode.name(), rs_prepare_batch, first_rd, last_rd, rds, phases);
       wait_cycles(4000);
     end
     rs_finish("update_in_batch", worst);
