@@ -380,9 +380,10 @@ listed in the known issues.
      - under the zero-loss streams and host load at the reset register
        values, at a boundary that brings capture's index to
        ``refresh_limit`` - 1 with every other index of the round
-       refreshed, a PHY update of the zero-loss model 600 cycles ahead and
-       then 32 reads in chains of four rows in every bank of another index,
-       sent 90 to 135 cycles before the boundary: in at least one of eight
+       refreshed, a PHY update of the zero-loss model 300 to 600 cycles
+       ahead of the reads (in steps of 100 across the trials) and then 32
+       reads in chains of four rows in every bank of another index, sent
+       90 to 135 cycles before the boundary: in at least one of eight
        trials R3 cuts a read phase while the REFsb of capture's index is
        owed (Loss sequences). The same figures as in
        late_phase_capture_refresh are printed
@@ -647,12 +648,14 @@ both counted by binds of the testbench.
        100, Read 25, update 144, RD to data 19), ``REF_MAX_POSTPONE`` 4
    * - cut_phase_capture_refresh
      - pass
-     - 8 trials, 4 R3 cuts, 1 of them (trial 1, cycle 20,883) while
-       capture's index owed 3 rounds with the round lacking only it and
-       ``own_state`` in Window. Its REFsb was raised from Window 18 cycles
-       after the cut (Early 0, Window 1, Forced 0). The earlier case did
-       not occur, since no REFsb of capture's index reached the limit.
-       No loss, latency maximum 741 cycles, ``REF_MAX_POSTPONE`` 3
+     - In the whole-list build, 8 trials, 6 R3 cuts, 1 of them (trial 3,
+       update 300 cycles ahead of the reads, cycle 30,231) while capture's
+       index owed 3 rounds with the round lacking only it and
+       ``own_state`` in Window. Its REFsb was requested by way of Claim 27
+       cycles after the cut. The earlier case did not occur, since no
+       REFsb of capture's index reached the limit. No loss, latency
+       maximum 701 cycles, ``REF_MAX_POSTPONE`` 3. Seeds 2 to 4 made the
+       case 2, 2 and 1 times
    * - late_read_index_refresh
      - fail
      - 6 trials, 12 W5 phases, 9 urgent REFsb of capture's index at the

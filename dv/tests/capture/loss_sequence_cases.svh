@@ -397,11 +397,12 @@
 
   // the same streams under the zero-loss host load and the reset register values. At a boundary that brings
   // capture's index to refresh_limit - 1 with the rest of the round refreshed, a PHY update of the zero-loss
-  // model is requested 600 cycles ahead, and chains of four rows in every bank of another index are sent so
-  // that their phase runs past its cost at the boundary, where R3 cuts it.
+  // model is requested 300 to 600 cycles ahead, and chains of four rows in every bank of another index are
+  // sent so that their phase runs past its cost at the boundary, where R3 cuts it. An update ended long
+  // before the chains are sent leaves room for the early REFsb of capture's index, which then pays the
+  // index before the boundary, so the update's lead is stepped down toward the chains.
   task automatic test_cut_phase_capture_refresh();
     localparam int Trials = 8;
-    localparam int UpdateLead = 600;
     localparam longint Span = 90_000;
     int met = 0;
     int trials = 0;
@@ -421,6 +422,7 @@
 
     while (trials < Trials && cycle - start < Span) begin
       int lead = 90 + 15 * (trials % 4);
+      int update_lead = 600 - 100 * ((trials + trials / 4) % 4);
       longint tick;
       longint request;
       int other;
@@ -431,7 +433,7 @@
       wait_cycles(16);
       if (!ls_capture_due(0, int'(cfg_policy.refresh_limit) - 1, tick, other)) continue;
       other = (capture_index + 1 + trials % 3) % 4;
-      request = tick - lead - UpdateLead;
+      request = tick - lead - update_lead;
       if (request < cycle) continue;
       trials++;
 
@@ -464,8 +466,8 @@
         seen_urgent++;
         if (ls_around_r3(q)) met++;
       end
-      $display("cut_phase_capture_refresh: trial %0d: %0d reads to index %0d sent %0d cycles before the boundary at %0d, %0d R3 cuts since, last at %0d",
-               trials - 1, batch.size(), other, lead, tick, ls_r3_count - r3_before, ls_r3_switch);
+      $display("cut_phase_capture_refresh: trial %0d: update requested at %0d, %0d reads to index %0d sent %0d cycles before the boundary at %0d, %0d R3 cuts since, last at %0d",
+               trials - 1, request, batch.size(), other, lead, tick, ls_r3_count - r3_before, ls_r3_switch);
     end
 
     rs_finish("cut_phase_capture_refresh", worst);
