@@ -529,12 +529,20 @@ listed in the known issues.
    * - update_read_phase_idle
      - ``wm_high`` 31, ``wm_low`` 1, ``phyupd_limit`` 2,506, the zero-loss
        streams, a host read every 16 cycles and an update of 128 cycles at
-       least 3,000 cycles after the last, at the first moment within 3,000
-       more when only capture's index is left in the round at
-       ``refresh_limit`` - 1, for 36,000 cycles: no assertion fires, no
-       loss, exact order, every read correct. Fails unless a REFsb of
-       capture's index came while an update was prepared
-     - update's phase followed by capture's REFsb
+       least 3,000 cycles after the last, for 36,000 cycles. Within 3,000
+       more cycles the update waits for capture's index to be the only one
+       left in the round at ``refresh_limit`` - 2, and is then requested
+       280 to 370 cycles (in steps of 30) before the boundary that takes
+       the index to ``refresh_limit`` - 1. The index reaches the limit
+       during the update, and its forced REFsb falls in the drain after
+       the update's own phase, which ``wm_low`` 1 puts 2,303 cycles after
+       the request. No assertion fires (the idle bound included), no
+       loss, exact order, every read correct. Fails unless the DFI carried
+       no command for more than 24 cycles, with the scheduler not held
+       (``hold``), within tRFCsb of a REFsb of capture's index issued after
+       an update's read phase (during the update or at most 256 cycles
+       after it), while a host read waited on an open row of its own
+     - update's phase followed by capture's REFsb and an idle bus
    * - urgent_capture_writes
      - ``age_cap`` 88, ``capture_age_cap`` 84 and ``batch_time`` 64, the
        zero-loss streams, a host read every 16 cycles and a host write of

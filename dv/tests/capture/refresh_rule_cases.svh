@@ -201,8 +201,97 @@
     rr_own_before = probe_own_state;
   end
 
+  // rows open on the DFI
+  int rr_open_row[BankGroups*4] = '{default: -1};
+
+  // idle runs past IdleBound within tRFCsb of a REFsb of capture's index issued after an update's read phase
+  // (during the update's last drain or at most RrAfterUpdate cycles after its end), with the scheduler not
+  // held and a host read waiting on an open row of its own
+  localparam int RrAfterUpdate = 256;
+  longint rr_last_command = -1;
+  longint rr_last_refsb = -1;
+  longint rr_phase_end = -1;
+  longint rr_update_end = -1;
+  int rr_step_before = 0;
+  bit rr_run_counted = 0;
+  bit rr_request_before = 0;
+  int rr_idle_runs = 0;
+  longint rr_idle_longest = 0;
+
+  function automatic bit rr_hit_waiting();
+    for (int i = rr_reads.size() - 1; i >= 0; i--) begin
+      eph_dram_addr_t d;
+      if (rr_reads[i].accept_cycle < 0 || rr_reads[i].first_data_cycle >= 0) continue;
+      if (cycle - rr_reads[i].accept_cycle > 4000) break;
+      d = map_burst(eph_burst_addr_t'(rr_reads[i].addr >> 6), cfg_hash);
+      if (rr_open_row[int'(d.bg) + BankGroups * int'(d.bank)] != int'(d.row)) continue;
+      if (rs_rd_of(rr_reads[i]) < 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rr_running) begin
+      bit any;
+      any = 0;
+      for (int p = 0; p < DfiPhases; p++) begin
+        automatic eph_cmd_e command = eph_cmd_e'(dut_cmd[p]);
+        automatic int bank = int'(dut_bank[p]);
+        if (command == CmdNop) continue;
+        any = 1;
+        case (command)
+          CmdAct: rr_open_row[int'(dut_bg[p]) + BankGroups * bank] = int'(dut_addr[p][RowBits-1:0]);
+          CmdPre: rr_open_row[int'(dut_bg[p]) + BankGroups * bank] = -1;
+          CmdPreab, CmdRefab: foreach (rr_open_row[b]) rr_open_row[b] = -1;
+          CmdRefsb: if (bank == rr_capture_index) rr_last_refsb = cycle;
+          default: ;
+        endcase
+      end
+
+      if (dfi_phyupd_req && rr_step_before == 2 && probe_update_step != 2) begin
+        rr_phase_end = cycle;
+        rr_update_end = -1;
+      end
+      if (rr_request_before && !dfi_phyupd_req) rr_update_end = cycle;
+      rr_step_before = int'(probe_update_step);
+      rr_request_before = dfi_phyupd_req;
+
+      if (any) begin
+        if (rr_run_counted)
+          $display("%s: idle from %0d to %0d after the REFsb of capture's index %0d at %0d, the update's read phase ended at %0d, the update at %0d",
+                   test_name, rr_last_command + 1, cycle, rr_capture_index, rr_last_refsb, rr_phase_end,
+                   rr_update_end);
+        if (rr_run_counted && cycle - rr_last_command - 1 > rr_idle_longest) rr_idle_longest = cycle - rr_last_command - 1;
+        rr_last_command = cycle;
+        rr_run_counted = 0;
+      end else if (!rr_run_counted && rr_last_command >= 0 && cycle - rr_last_command > IdleBound &&
+                   !probe_update_hold && rr_phase_end >= 0 && rr_last_refsb > rr_phase_end &&
+                   (rr_update_end < 0 || rr_last_refsb - rr_update_end <= RrAfterUpdate) &&
+                   cycle - rr_last_refsb <= longint'(cfg_timing.trfcsb) / 4 && rr_hit_waiting()) begin
+        rr_idle_runs++;
+        rr_run_counted = 1;
+      end
+    end
+  end
+
+  // by the device's debts, capture's index owes refresh_limit - 2 and every other index less
+  function automatic bit rr_two_short();
+    int debt;
+    if (rr_capture_index < 0) return 0;
+    debt = u_phy.u_device.debt[rr_capture_index];
+    if (debt != int'(cfg_policy.refresh_limit) - 2) return 0;
+    for (int k = 0; k < 4; k++)
+      if (k != rr_capture_index && u_phy.u_device.debt[k] >= debt) return 0;
+    return 1;
+  endfunction
+
   // wm_high 31, wm_low 1 and phyupd_limit 2,506 under the zero-loss load, with an update every 3,000
   // cycles. A REFsb of capture's index after the update's read phase holds the queued writes for tRFCsb.
+  // With wm_low 1 the update's own phase comes phyupd_limit - 203 cycles after the request, and below the
+  // limit capture's index gets no REFsb until the update ends. The request is therefore placed 280 to 370
+  // cycles before the boundary that takes capture's index to refresh_limit - 1, so that the index reaches
+  // the limit one interval later and its forced REFsb, due 240 cycles before the following boundary, falls
+  // in the drain after the update's phase.
   task automatic test_update_read_phase_idle();
     localparam longint Cycles = 36_000;
     longint start;
@@ -216,15 +305,20 @@
     start = cycle;
     while (cycle - start < Cycles) begin
       longint next_update;
+      int offset = 280 + 30 * (rr_updates % 4);
       wait_cycles(3000);
       next_update = cycle + 3000;
-      while (cycle < next_update && !rr_owed()) @(posedge clk);
+      while (cycle < next_update && !(rr_two_short() && ls_next_tick(cycle) - cycle > offset)) @(posedge clk);
+      if (cycle < next_update) begin
+        longint tick = ls_next_tick(cycle);
+        while (cycle < tick - offset) @(posedge clk);
+      end
       phy_update(RsUpdateHold, int'(cfg_policy.phyupd_limit));
     end
     rr_stop();
-    $display("update_read_phase_idle: %0d updates, %0d of them with a REFsb of capture's index while prepared",
-             rr_updates, rr_update_refsb);
-    cap_expect(rr_update_refsb > 0, "no REFsb of capture's index came while an update was prepared");
+    $display("update_read_phase_idle: %0d updates, %0d of them with a REFsb of capture's index while prepared, %0d idle runs past %0d cycles after an update's read phase with a REFsb of capture's index running and a read hit waiting, longest %0d",
+             rr_updates, rr_update_refsb, rr_idle_runs, IdleBound, rr_idle_longest);
+    cap_expect(rr_idle_runs > 0, "no REFsb of capture's index after an update's read phase left the bus idle with a read hit waiting");
   endtask
 
   // age_cap 88 and capture_age_cap 84 (batch_time 64 to stay below age_cap) under the zero-loss load with
