@@ -1156,10 +1156,11 @@ then compare DRAM codeword by codeword.
      - the random reads and full and partial writes of random_traffic from
        12 workers and partial line writes from 12 more, 60 operations each,
        with the scrub running over 4,096 lines that the host does not use:
-       a Prep phase whose batch shows empty
-       must leave Prep within 4 cycles, no assertion fires (the idle bound
-       included), and every read and written line is correct. Fails unless
-       some Prep phase formed an empty batch
+       a Prep phase whose batch shows empty (every read queue entry, the
+       reserved ones included) must leave Prep within 4 cycles, no
+       assertion fires (the idle bound included), and every read and
+       written line is correct. Fails unless some Prep phase formed an
+       empty batch
 
 reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that

@@ -9,18 +9,27 @@
   int pe_held_phases = 0;
   int pe_dwell_max = 0;
 
+  // The reserved read-modify-write and scrub entries lie above probe_batch, so the whole batch is taken.
+  function automatic bit pe_batch_empty();
+`ifndef EPH_GATE_NETLIST
+    return u_dut.u_scheduler.u_candidates.batch == '0;
+`else
+    return probe_batch == '0;
+`endif
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && pe_watch) begin
       if (probe_mode != eph_sched_pkg::ModePrep) begin
         pe_empty = 0;
         pe_dwell = 0;
       end else begin
-        if (pe_form_before && probe_batch == '0) begin
+        if (pe_form_before && pe_batch_empty()) begin
           pe_empty = 1;
           pe_empty_phases++;
           if (pe_empty_phases <= 3) $display("%s: Prep batch empty in cycle %0d", test_name, cycle);
         end
-        if (pe_empty && probe_batch == '0) begin
+        if (pe_empty && pe_batch_empty()) begin
           pe_dwell++;
           if (pe_dwell > pe_dwell_max) pe_dwell_max = pe_dwell;
           if (pe_dwell == PrepEmptyDwell + 1) begin
