@@ -344,11 +344,13 @@ listed in the known issues.
      - read phase cut by capture pressure
    * - update_in_batch
      - under the zero-loss load with one stream at skew 512, a PHY update
-       requested 1 + 7k cycles (k = 0 to 7) after the admission pulse
+       requested k mod 4 cycles (k = 0 to 7) after the admission pulse
        (``batch_form``) of the first P1 once 32 reads are sent in a read
-       phase and writes have resumed: in at least two trials
-       ``update_prepare`` rises in Write or Prep with batch reads set
-       (pipeline model case PM4)
+       phase and writes have resumed, or at the end of Prep if that comes
+       first: in at least two trials ``update_prepare`` rises in Write or
+       Prep with batch reads set (pipeline model case PM4). The batch's
+       rows are mostly opened in Write before P1, so Prep lasts only a few
+       cycles
      - update arriving in Prep with a full batch
    * - late_phase_capture_refresh
      - under the zero-loss streams and host load, with ``read_headroom`` at
@@ -378,9 +380,10 @@ listed in the known issues.
      - under the zero-loss streams and host load at the reset register
        values, at a boundary that brings capture's index to
        ``refresh_limit`` - 1 with every other index of the round
-       refreshed, a PHY update of the zero-loss model 600 cycles ahead and
-       then 32 reads in chains of four rows in every bank of another index,
-       sent 90 to 135 cycles before the boundary: in at least one of eight
+       refreshed, a PHY update of the zero-loss model 300 to 600 cycles
+       ahead of the reads (in steps of 100 across the trials) and then 32
+       reads in chains of four rows in every bank of another index, sent
+       90 to 135 cycles before the boundary: in at least one of eight
        trials R3 cuts a read phase while the REFsb of capture's index is
        owed (Loss sequences). The same figures as in
        late_phase_capture_refresh are printed
@@ -526,12 +529,20 @@ listed in the known issues.
    * - update_read_phase_idle
      - ``wm_high`` 31, ``wm_low`` 1, ``phyupd_limit`` 2,506, the zero-loss
        streams, a host read every 16 cycles and an update of 128 cycles at
-       least 3,000 cycles after the last, at the first moment within 3,000
-       more when only capture's index is left in the round at
-       ``refresh_limit`` - 1, for 36,000 cycles: no assertion fires, no
-       loss, exact order, every read correct. Fails unless a REFsb of
-       capture's index came while an update was prepared
-     - update's phase followed by capture's REFsb
+       least 3,000 cycles after the last, for 36,000 cycles. Within 3,000
+       more cycles the update waits for capture's index to be the only one
+       left in the round at ``refresh_limit`` - 2, and is then requested
+       280 to 370 cycles (in steps of 30) before the boundary that takes
+       the index to ``refresh_limit`` - 1. The index reaches the limit
+       during the update, and its forced REFsb falls in the drain after
+       the update's own phase, which ``wm_low`` 1 puts 2,303 cycles after
+       the request. No assertion fires (the idle bound included), no
+       loss, exact order, every read correct. Fails unless the DFI carried
+       no command for more than 24 cycles, with the scheduler not held
+       (``hold``), within tRFCsb of a REFsb of capture's index issued after
+       an update's read phase (during the update or at most 256 cycles
+       after it), while a host read waited on an open row of its own
+     - update's phase followed by capture's REFsb and an idle bus
    * - urgent_capture_writes
      - ``age_cap`` 88, ``capture_age_cap`` 84 and ``batch_time`` 64, the
        zero-loss streams, a host read every 16 cycles and a host write of
@@ -645,12 +656,14 @@ both counted by binds of the testbench.
        100, Read 25, update 144, RD to data 19), ``REF_MAX_POSTPONE`` 4
    * - cut_phase_capture_refresh
      - pass
-     - 8 trials, 4 R3 cuts, 1 of them (trial 1, cycle 20,883) while
-       capture's index owed 3 rounds with the round lacking only it and
-       ``own_state`` in Window. Its REFsb was raised from Window 18 cycles
-       after the cut (Early 0, Window 1, Forced 0). The earlier case did
-       not occur, since no REFsb of capture's index reached the limit.
-       No loss, latency maximum 741 cycles, ``REF_MAX_POSTPONE`` 3
+     - In the whole-list build, 8 trials, 6 R3 cuts, 1 of them (trial 3,
+       update 300 cycles ahead of the reads, cycle 30,231) while capture's
+       index owed 3 rounds with the round lacking only it and
+       ``own_state`` in Window. Its REFsb was requested by way of Claim 27
+       cycles after the cut. The earlier case did not occur, since no
+       REFsb of capture's index reached the limit. No loss, latency
+       maximum 701 cycles, ``REF_MAX_POSTPONE`` 3. Seeds 2 to 4 made the
+       case 2, 2 and 1 times
    * - late_read_index_refresh
      - fail
      - 6 trials, 12 W5 phases, 9 urgent REFsb of capture's index at the
@@ -1143,10 +1156,11 @@ then compare DRAM codeword by codeword.
      - the random reads and full and partial writes of random_traffic from
        12 workers and partial line writes from 12 more, 60 operations each,
        with the scrub running over 4,096 lines that the host does not use:
-       a Prep phase whose batch shows empty
-       must leave Prep within 4 cycles, no assertion fires (the idle bound
-       included), and every read and written line is correct. Fails unless
-       some Prep phase formed an empty batch
+       a Prep phase whose batch shows empty (every read queue entry, the
+       reserved ones included) must leave Prep within 4 cycles, no
+       assertion fires (the idle bound included), and every read and
+       written line is correct. Fails unless some Prep phase formed an
+       empty batch
 
 reset_mid_scrub checks that a scrub line is outstanding when the reset is
 applied, reset_mid_fill that the fill has not ended, and reset_mid_rmw that
