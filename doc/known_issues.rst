@@ -79,6 +79,21 @@ Failing tests and missed targets
        REFsb of capture's index comes from Forced, which the host read
        bound leaves out, so the specification claims no bound for it.
 
+   * - update_read_phase_idle
+     - The test aims PHY updates so that the forced REFsb of capture's index
+       falls in the drain after the update's own read phase, where it holds
+       every queued write for tRFCsb while read hits wait. Below the limit
+       no REFsb of that index is requested from the update's request until
+       it ends, so the forced request is the only way into that case. On
+       seeds 1 to 3 none of its six updates made it, so it fails on its
+       case count. No check of the block's behaviour failed.
+   * - ecc_prep_empty_batch
+     - The test needs a Prep phase whose batch is empty when it shows. With
+       host reads, full and partial writes and the scrub, no such phase
+       formed in 21,503 cycles on seeds 1 and 2, so it fails on its case
+       count. The scheduler unit testbench makes the case and checks the
+       return to Write.
+
 Weaknesses found
 ----------------
 
@@ -89,12 +104,12 @@ Weaknesses found
    * - Item
      - Reason
    * - cut_phase_capture_refresh on other seeds
-     - The test runs at the reset register values and made its case (an R3
-       cut while the REFsb of capture's index is owed at ``refresh_limit``
-       - 1 with the round lacking only that index) once on each of seeds 1
-       to 3, with latency maxima 741, 732 and 576 cycles, and not on seed
-       4, where none of its five R3 cuts came while the REFsb was owed. Its
-       case is marginal.
+     - The test runs at the reset register values and steps the update's
+       lead through 300, 400, 500 and 600 cycles across its trials. In a
+       build of the whole list it made its case (an R3 cut while the REFsb
+       of capture's index is owed at ``refresh_limit`` - 1 with the round
+       lacking only that index) once or twice on each of seeds 1 to 4, all
+       at leads of 300 and 400 cycles, so the case remains narrow.
    * - Window requests with ``batch_count`` reads waiting
      - In refsb_at_phase_start a REFsb of capture's index was requested from
        Window while at least ``batch_count`` host reads waited, some of
