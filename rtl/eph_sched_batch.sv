@@ -100,6 +100,7 @@ module eph_sched_batch
   logic [Entries-1:0][CountWidth-1:0] rank;
   logic [Entries-1:0][1:0] chain;
   logic [Entries-1:0] chain_over;
+  logic [Entries-1:0] chain_join;
   logic [Entries-1:0] settled;
   logic [Entries-1:0] soft_ref;
   logic [Entries-1:0] eligible;
@@ -174,12 +175,15 @@ module eph_sched_batch
       rank <= '0;
       chain <= '0;
       chain_over <= '0;
+      chain_join <= '0;
     end else begin
       rank <= rank_next;
       for (int entry = 0; entry < Entries; entry++) begin
         chain[entry] <= (chain_count[entry] > 3'(ChainLimit)) ? 2'(ChainLimit) :
             chain_count[entry][1:0];
         chain_over[entry] <= chain_count[entry] > 3'(ChainLimit);
+        // chain == ChainLimit - 1 in a flop of its own, off chain's fan-out
+        chain_join[entry] <= chain_count[entry] == 3'(ChainLimit - 1);
       end
     end
   end
@@ -265,7 +269,7 @@ module eph_sched_batch
       chain_held[entry] = Host[entry] && rq_pending[entry] && settled[entry] && !soft_ref[entry] &&
           !read_issued[entry] && chain[entry] == 2'(ChainLimit) && !chain_over[entry] &&
           (chain_link[entry] & ~taken) == '0;
-      join_ready[entry] = marked[entry] && chain[entry] == 2'(ChainLimit - 1);
+      join_ready[entry] = marked[entry] && chain_join[entry];
     end
 
     join_bank_next = join_bank;
@@ -481,6 +485,17 @@ module eph_sched_batch
   eph_sched_join_marked_w5 :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       marked != '0 |-> join_batch);
+
+  logic [Entries-1:0] chain_join_check;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      chain_join_check[entry] = chain_join[entry] == (chain[entry] == 2'(ChainLimit - 1));
+    end
+  end
+
+  eph_sched_join_chain_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) &chain_join_check);
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_join_checks
     eph_sched_join_one_bank :
