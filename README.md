@@ -41,7 +41,8 @@ a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
   the read batch). A read that has waited 866 cycles takes the bus to Read without waiting for
   room, so that it still gets its data within the host read limit, and a read that the chain limit
   holds out of that phase joins it once the reads ahead of it in its bank have issued. A timing
-  engine places each command in the earliest legal DRAM clock of the four.
+  engine places each command in the earliest legal DRAM clock of the four, and meets the spacings of
+  a new timing set also from commands issued before it.
 - PHY updates are granted within a limit stated as the sum of three terms: the write queue drains
   toward its low watermark, the update's one read phase runs, and the bus is quiesced.
 - REFab and REFsb (fine-granularity mode) in rounds, steered away from capture's bank indices and
@@ -50,9 +51,9 @@ a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
   phase once the debt is one round below the postponement limit, holds read phases off while it
   runs, and forces it a fixed lead before the tick that would pass the limit. Power-down and
   self-refresh after programmed idle times.
-- An init table player whose bank changes reach the scheduler's state, PHY- and
-  controller-initiated update handshakes, and APB registers with counters and an interrupt, in
-  which the fields that describe one event change on one clock edge. The C register header is
+- An init table player whose bank changes reach the scheduler's state (a table refuses RD, WR and
+  REFsb entries), PHY- and controller-initiated update handshakes, and APB registers with counters
+  and an interrupt, in which the fields that describe one event change on one clock edge. The C register header is
   `sw/include/eph_dmc_regs.h`.
 - The ECC build (`CFG.ecc`, selected by the macro `EPH_ECC_BUILD`): a Hsiao SEC-DED code over
   each 32-bit beat with 8 check bits on the DFI, corrected host reads with SLVERR on each R beat
@@ -108,15 +109,15 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Lossless capture at 2/3 record per cycle for 200,000 cycles with host reads, refresh and PHY updates | zero loss, exact order | no loss, order exact on seeds 1 to 10 | `make test` (seed 1), `make test-long` (seeds 2 to 10) |
-| Host read latency under the zero-loss load, 200,000 cycles | at most 1,024 cycles, histogram printed | maxima 840 (seed 1), 770, 882, 914, 797, 716, 849, 692, 795 and 701 cycles; on every seed the REFsb of capture's bank index was taken before the postponement limit (Early 3 or 4, Window 47 to 52, Forced 0 on each seed), and the largest postponement was 3 of the limit of 4 | `make test`, `make test-long` |
-| The same load for 20,000 cycles, seeds 1 to 5 | zero loss, reads within 1,024 cycles | no loss; latency maxima 663, 903, 763, 647 and 904 cycles | `make test` |
-| PHY update requested during the REFsb of capture's index, skew 512, reads waiting | no loss, reads within 1,024 cycles | no loss on seeds 1 to 4, with each update requested when a REFsb of capture's index is seen at the DFI, three in each run; latency maxima 807, 666, 765 and 647 cycles (update_on_capture_refresh) | `make test` (seed 1), `make test-one SEED=n` |
+| Host read latency under the zero-loss load, 200,000 cycles | at most 1,024 cycles, histogram printed | maxima 864 (seed 1), 770, 811, 917, 752, 716, 793, 692, 795 and 738 cycles; on every seed the REFsb of capture's bank index was taken before the postponement limit (Early 3 or 4, Window 45 to 52, Forced 0 on each seed), and the largest postponement was 3 of the limit of 4 | `make test`, `make test-long` |
+| The same load for 20,000 cycles, seeds 1 to 5 | zero loss, reads within 1,024 cycles | no loss; latency maxima 616, 677, 732, 594 and 722 cycles | `make test` |
+| PHY update requested during the REFsb of capture's index, skew 512, reads waiting | no loss, reads within 1,024 cycles | no loss, with each update requested when a REFsb of capture's index is seen at the DFI, three in the run; latency maximum 703 cycles on seed 1 (update_on_capture_refresh). Seeds 2 to 4 were not run on this revision | `make test` (seed 1), `make test-one SEED=n` |
 | Directed read-service cases (a REFsb meeting a read or a batch, a near-full write queue, updates after a full phase and in Prep, a phase cut by capture pressure, an urgent read's batch) | no loss, reads within 1,024 cycles | all pass | `make test` |
-| A W5 phase or an R3 cut while the REFsb of capture's index is owed at `refresh_limit` - 1 | no loss, reads within 1,024 cycles | cut_phase_capture_refresh: no loss, 764 cycles (seed 1), its case met on seeds 1 to 3 and not on seed 4. late_phase_capture_refresh, which sets `read_headroom` to 64 so that only W5 serves reads, lost no record but two reads took 1,033 cycles behind a forced REFsb, which the bound leaves out (listed) | `make test` |
+| A W5 phase or an R3 cut while the REFsb of capture's index is owed at `refresh_limit` - 1 | no loss, reads within 1,024 cycles | cut_phase_capture_refresh: no loss, 701 cycles (seed 1), its case met on seeds 1 to 4. late_phase_capture_refresh, which sets `read_headroom` to 64 so that only W5 serves reads, lost no record but two reads took 1,033 cycles behind a forced REFsb, which the bound leaves out (listed) | `make test` |
 | Data-bus utilization on capture alone, 100,000 DRAM clocks, refresh included | at least 85% | 100.0% (utilization) | `make test` |
-| ECC build: the zero-loss load for 200,000 cycles with scrubbing at its reset interval and one upset in 1% of RDs | zero loss, exact order, reads within 1,024 cycles | no loss, order exact, latency maximum 905 cycles, 117 upsets all corrected (ecc_zero_loss, seed 1); no loss and order exact on seeds 2 to 10 with maxima 909, 690, 854, 749, 706, 739, 912, 827 and 765 cycles, and ecc_zero_loss_stored passes, on the RTL before the W5 chain join and the two-step request of capture's REFsb (commit `b116ec7`), whose runs on seeds 2 to 10 were not repeated | `make test-ecc` (seed 1), `make test-long-ecc` (seeds 2 to 10) |
+| ECC build: the zero-loss load for 200,000 cycles with scrubbing at its reset interval and one upset in 1% of RDs | zero loss, exact order, reads within 1,024 cycles | no loss, order exact, latency maximum 812 cycles, 119 upsets all corrected (ecc_zero_loss, seed 1); no loss and order exact on seeds 2 to 10 with maxima 909, 690, 854, 749, 706, 739, 912, 827 and 765 cycles, and ecc_zero_loss_stored passes, on the RTL of commit `b116ec7`, before the RTL changes of the last two revisions, and not run again | `make test-ecc` (seed 1), `make test-long-ecc` (seeds 2 to 10) |
 | ECC build: utilization, hit and conflict | at least 85%; 40 and 118 DRAM clocks | 100.0% (utilization); hit_conflict_latency passes | `make test-ecc` |
-| ECC build: the zero-loss load with the scrub over 64 lines of one bank index, each with a correctable codeword | reads within 1,024 cycles, no loss | no loss, maxima 734 cycles (ecc_scrub_host_bank) and 990 cycles (ecc_scrub_host_bank_dense) | `make test-ecc` |
+| ECC build: the zero-loss load with the scrub over 64 lines of one bank index, each with a correctable codeword | reads within 1,024 cycles, no loss | no loss, maxima 867 cycles (ecc_scrub_host_bank) and 939 cycles (ecc_scrub_host_bank_dense) | `make test-ecc` |
 | Isolated read hit, RD slot to first read enable | 40 DRAM clocks | 40 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Worked example of the reference documents | RD A, RD C, then B with D's ACT first | as required (worked_example, scheduler testbench) | `make test` |
@@ -130,15 +131,17 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 
 Other runs: `make formal` passes its nine tasks, with the merger's bounded proof (order, no loss or
 duplication, depth 13, 12 with flush), the timing engine's unbounded proof at two bank groups of two
-banks for one rank and for two ranks (per-rank legality and the four rank-switch spacings), the mode
+banks for one rank and for two ranks (per-rank legality, tPPD, the four rank-switch spacings and the
+re-timing when the set changes between two timing sets), the mode
 machine's unbounded proof with free inputs (admission by room, the minimum read count, cut reads,
 the update's steps, the late-read exits with LateGap shortened to 20 cycles, the hold of admission
 while capture's REFsb is claimed or requested, and Read and Prep returning to Write only by R2, R3,
 U or P3) and the ECC decoder's proof for all data; `make formal-deep` adds the merger at depth 14
-(13 with flush) and the timing engine with all 32 banks. `make model` fails on this revision: the
-ordering model (967,312 states) and the pipeline model's run with the urgent owner pass, and the run
-with PHY updates finds no error but took 454 s on two threads of a loaded machine, past its five
-minutes (`doc/protocol_models.rst`). `make test-4state` was not run on this revision. The mutant
+(13 with flush) and the timing engine with all 32 banks, and was not run on this revision. `make
+model` was not run on this revision, whose pipeline model takes Prep with an empty batch back to
+Write by P3; on the revision before, the ordering model (967,312 states) and the pipeline model's run
+with the urgent owner passed, and the run with PHY updates found no error but took 454 s, past its
+five minutes (`doc/protocol_models.rst`). `make test-4state` was not run on this revision. The mutant
 table's result is in `dv/mutants/README.rst`, and every open item in `doc/known_issues.rst`.
 
 Sideband ECC, the first of the later features, is built as the ECC build and tested at the top
