@@ -53,8 +53,8 @@ a quarter of the 2,400 MHz DRAM clock, and is written in SystemVerilog.
   self-refresh after programmed idle times.
 - An init table player whose bank changes reach the scheduler's state (a table refuses RD, WR and
   REFsb entries), PHY- and controller-initiated update handshakes, and APB registers with counters
-  and an interrupt, in which the fields that describe one event change on one clock edge. The C register header is
-  `sw/include/eph_dmc_regs.h`.
+  and an interrupt, in which the fields that describe one event change on one clock edge. The C
+  register header is `sw/include/eph_dmc_regs.h`.
 - The ECC build (`CFG.ecc`, selected by the macro `EPH_ECC_BUILD`): a Hsiao SEC-DED code over
   each 32-bit beat with 8 check bits on the DFI, corrected host reads with SLVERR on each R beat
   that holds an uncorrectable or poisoned codeword, read-modify-write for partial host writes with
