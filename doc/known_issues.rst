@@ -402,10 +402,11 @@ Weaknesses found
        the 32-bit AXI port, register unit and data path meet the clock by
        0, 1 and 2 ps by the layout estimate.
    * - file length
-     - ``eph_timing_engine`` holds about 615 lines of logic and 420 of
-       assertions (1,037 in all) with the per-rank timers of the two-rank
-       build, at the split of about 600. ``eph_dmc`` has 1,007 lines of
-       instances and wiring. The register unit, the read data path, the
+     - ``eph_timing_engine`` holds about 522 lines of logic and the rest of
+       its 1,031 lines are assertions, since the derived spacings, flush
+       loads and the copy of the working set moved to
+       ``eph_timing_spacings``. ``eph_dmc`` has 1,008 lines of instances and
+       wiring. The register unit, the read data path, the
        write queue and the scheduler's candidates unit were split, and every
        other file is under 600 lines.
    * - coverage of early returns
