@@ -94,6 +94,20 @@ Failing tests and missed targets
        count. The scheduler unit testbench makes the case and checks the
        return to Write.
 
+   * - whole-design equivalence with the pulse rule
+     - ``make equiv`` runs ``eph_dmc`` with the pulse rule on and plain
+       controls for the clears of the reset synchronizer. It gave no answer
+       on either build. The 32-bit proof ended undecided after 3,582 s (the
+       synchronizer's stages have no partner register in the reference) and
+       again after about 47 minutes with 2,182 registers unpaired. A second
+       setting, with paired registers, proved a small synchronizer design
+       but ended undecided on ``eph_dmc`` after about 7 minutes, because
+       synthesis copies and merges registers. The ECC build's runs were
+       stopped after 22 and 35 minutes without an answer. Every unit's
+       synthesized netlist was proved equal on both builds, and ``eph_dmc``
+       was last proved equal with the rule off, on the revision before.
+       Naming the reset for the proof is the next setting to try.
+
 Weaknesses found
 ----------------
 
