@@ -1600,6 +1600,17 @@ clearing cycle. Two copies with a planted fault, built by hand on seed 1,
 failed it: the uncorrectable take gated by the old valid bit alone, and the
 correctable clear given priority over the take.
 
+The register control unit has a testbench of its own (``make
+test-unit-regs-control``, part of ``make test-unit``). It drives
+``eph_regs_control`` with APB writes and the state inputs, checks every
+command's refusal code, PSLVERR and the command pulses against the rows of
+the interface's refusal tables, taken in order, and writes all 16 command
+codes into an init table entry's word 0, of which exactly RD, WR and REFsb
+must be refused. Directed cases are followed by 20,000 random ones on each
+of seeds 1 to 3. Built against the register control of the release it
+failed with 474 errors on seed 1: ARM during the first table gave code 7,
+and word 0 took RD and WR.
+
 The testbench's side of ECC exists ahead of the block's ECC build. The
 device model and the PHY model take a parameter ``Ecc`` (default 0, the
 32-bit build). With it set, the device stores a line as 16 beats of 40 bits,
