@@ -408,13 +408,16 @@ Weaknesses found
        held at insert until the first one's WR. apb_errors and the power
        register tests take the ECC build's register offsets as unmapped.
        None of them runs on the ECC build.
-   * - timing margins of the ECC build
-     - ``make synth ECC=1`` meets the clock by 54 ps on the whole design.
-       The ECC data path's layout holds at the fast corner by 6.2 ps, and
-       the ECC register unit's by 8.4 ps and the scheduler's by 9.9 ps,
-       below the 10 ps margin that hold repair aims at. Synthesized alone,
-       the 32-bit AXI port, register unit and data path meet the clock by
-       0, 1 and 2 ps by the layout estimate.
+   * - timing margins
+     - With the ports' driving cell and load, ``make synth`` meets the clock
+       by 34 ps on the 32-bit build and 31 ps on the ECC build. The ECC
+       build's scheduler layout meets setup at the slow corner by 3.3 ps,
+       and the init unit's by 6.7 ps. At the fast corner most layouts hold
+       by less than the 10 ps that hold repair aims at, the least being
+       6.0 ps (``eph_data_path``, 32-bit build). The driving cell's input
+       transition is a slow-corner figure and also applies at the fast
+       corner, which is lenient for hold at the inputs, and ``rst_n`` has no
+       driving cell.
    * - file length
      - ``eph_timing_engine`` holds about 522 lines of logic and the rest of
        its 1,031 lines are assertions, since the derived spacings, flush
@@ -546,18 +549,14 @@ Checks not run in CI
      - Release targets (``make test-4state``, ``make gate``, ``make pnr``,
        ``make equiv``, ``make synth``), run by hand, each on one build at a
        time (``ECC=1`` for the ECC build). On the final RTL ``make synth``
-       ran on both builds, and both whole builds meet the clock (35 ps to
-       spare on the 32-bit build, 54 ps on the ECC build). ``make pnr``
-       laid out the refresh unit, the trace buffer, the data path and the
-       write queue of the final RTL on both builds, and the scheduler, the
-       register unit and the fill one RTL change earlier, whose netlists
-       the final RTL reproduces exactly. Every one routed with no DRC
-       violation and no unrouted net and met setup and hold at both
-       corners, and ``equiv-routed`` proved each routed netlist equal to its
-       RTL. The ingress, merger, AXI port, read queue, power and init units
-       were not laid out again, although the package's two-rank definitions
-       reach their RTL. ``make equiv`` proved every unit of both builds and
-       ``eph_dmc`` of both builds equal to the final RTL. ``make gate``
-       passed on both builds, and ``make test-4state`` was not run
-       on this revision. The gate-level reset check and the tests on the
-       netlist run in the four-state simulator.
+       ran on both builds and both meet the clock. ``make pnr`` laid out
+       every unit on both builds with the ports' driving cell and load: the
+       scheduler and the queues on the final RTL, the refresh, init and
+       register units two scheduler changes earlier, and the others before
+       this revision's mends, none of which reaches them. Every one routed
+       with no DRC violation and no unrouted net and met setup and hold at
+       both corners. ``make equiv`` proved every unit of both builds equal
+       (the scheduler on the final RTL) and gave no answer for ``eph_dmc``
+       (listed above). ``make gate`` passed on both builds two scheduler
+       changes before the final RTL. ``make test-4state`` was not run on
+       this revision.

@@ -121,11 +121,11 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 | Isolated read hit, RD slot to first read enable | 40 DRAM clocks | 40 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Worked example of the reference documents | RD A, RD C, then B with D's ACT first | as required (worked_example, scheduler testbench) | `make test` |
-| Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met by the layout estimate, 35 ps to spare with 286,983 cells (32-bit build), 54 ps with 335,200 cells (ECC build) | `make synth`, `make synth ECC=1` |
-| Each changed unit laid out alone, slow and fast corners, both builds | no negative slack, no router DRC, all nets routed | the units whose RTL changed in this revision (scheduler, refresh, registers, fill, trace buffer, data path, write queue) were laid out on both builds with 0 DRC and 0 unrouted nets and no negative slack; worst setup +43.2 ps (`eph_scheduler`, ECC build, slow corner), worst hold +6.2 ps (`eph_data_path`, ECC build, fast corner). The ingress, merger, AXI port, read queue, power and init units keep layouts of earlier revisions (`tools/README.rst`) | `make pnr`, `make pnr ECC=1` |
+| Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met by the layout estimate, 34 ps to spare with 295,616 cells (32-bit build), 31 ps with 341,702 cells (ECC build) | `make synth`, `make synth ECC=1` |
+| Each unit laid out alone, slow and fast corners, both builds | no negative slack, no router DRC, all nets routed | every unit laid out again on both builds with the ports' driving cell and load, 0 DRC, 0 unrouted nets and no negative slack; worst setup +3.3 ps (`eph_scheduler`, ECC build, slow corner, after its chain join's path was given a flop of its own; one RTL change earlier it missed by 14.4 ps), worst hold +6.0 ps (`eph_data_path`, 32-bit build, fast corner). The scheduler and the queues were laid out on the final RTL, the refresh, init and register units two scheduler changes earlier, the other units before this revision's mends, none of which reaches them (`tools/README.rst`) | `make pnr`, `make pnr ECC=1` |
 | Routed unit netlists against the RTL | equal | every layout of this revision equal | `make pnr` (`equiv-routed`) |
-| Synthesized netlists against the RTL | equal | every unit and `eph_dmc` of both builds equal on the final RTL | `make equiv`, `make equiv ECC=1` |
-| Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | 32-bit, final RTL: reset check and register_smoke, worked_example, full_capture pass. ECC build, final RTL: reset check and register_smoke, full_capture, ecc_host_corrected, scrub_correct, fill_zero pass | `make gate`, `make gate ECC=1` |
+| Synthesized netlists against the RTL | equal | every unit of both builds equal, the scheduler on the final RTL and the others two scheduler changes earlier. `eph_dmc` with the pulse rule on gave no answer on either build (listed) | `make equiv`, `make equiv ECC=1` |
+| Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | on the RTL two scheduler changes before the final one: 32-bit, reset check and register_smoke, worked_example, full_capture pass; ECC build, reset check and register_smoke, full_capture, ecc_host_corrected, scrub_correct, fill_zero pass | `make gate`, `make gate ECC=1` |
 | Power-down and self-refresh exit, host read from AR to first data | 55 and 238 cycles (reset timing set) | 39 and 217 cycles (pd_entry_exit, sr_entry_exit) | `make test` |
 | RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.7% of 4,137 lines and 97.8% of 1,968 branches over the 86 32-bit and 85 ECC passing runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
 
