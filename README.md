@@ -88,10 +88,11 @@ time, `dv/mutants/README.rst`). CI calls it through `.ci/run`. The steps run sid
 ends. The two top-level builds start first and compile their C++ on those slots, the model's
 evaluation at -O1 and the test code at -O0. The mutant run, niced, starts once the front ends of
 both builds are done, and the unit testbenches, one at a time, once both are built. On a clean
-clone of this revision's tests and RTL with an empty HOME, `.ci/run` passed in 18 minutes 52 seconds at the default eight jobs on
-an 8-core machine with 23 GB, while a one-thread gate-level simulation and a two-thread equivalence
-check shared the machine for part of the run. Its mutant run ran all 58 active rows (50 killed, 6
-proved equivalent, 2 waived).
+clone of the previous revision with an empty HOME, `.ci/run` passed in 18 minutes 52 seconds at eight jobs on an 8-core machine with 23 GB, and its mutant run ran all 58 active
+rows (50 killed, 6 proved equivalent, 2 waived). On this revision a run of `.ci/run` on a clean clone
+shared the machine with four layouts and an equivalence check and had not ended when these figures
+were written: in it lint, elab and the nine formal tasks passed. An earlier run, on the RTL before
+the chain join's flop copy, passed every test of the 32-bit list but the listed ones.
 Other targets are `formal-deep` (the deeper proofs), `test-long` (zero_loss on seeds 2 to 10),
 `test-long-ecc` (ecc_zero_loss on seeds 2 to 10 and ecc_zero_loss_stored on the ECC build),
 `model`, `synth`, `pnr`, `equiv`, `gate` and `test-4state`. The whole design is past 40,000 cells,
