@@ -91,8 +91,8 @@ both builds are done, and the unit testbenches, one at a time, once both are bui
 clone of the previous revision with an empty HOME, `.ci/run` passed in 18 minutes 52 seconds at eight jobs on an 8-core machine with 23 GB, and its mutant run ran all 58 active
 rows (50 killed, 6 proved equivalent, 2 waived). On this revision a run of `.ci/run` on a clean clone
 shared the machine with four layouts and an equivalence check and had not ended when these figures
-were written: in it lint, elab and the nine formal tasks passed. An earlier run, on the RTL before
-the chain join's flop copy, passed every test of the 32-bit list but the listed ones.
+were written: in it lint, elab, the nine formal tasks and both top-level lists passed, but for the
+tests listed as failing. Its coverage, unit testbench and mutant steps had not reported.
 Other targets are `formal-deep` (the deeper proofs), `test-long` (zero_loss on seeds 2 to 10),
 `test-long-ecc` (ecc_zero_loss on seeds 2 to 10 and ecc_zero_loss_stored on the ECC build),
 `model`, `synth`, `pnr`, `equiv`, `gate` and `test-4state`. The whole design is past 40,000 cells,
