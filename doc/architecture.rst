@@ -1006,16 +1006,19 @@ across the cycle boundary too. The derived spacings and the reset timing set
 are listed in the interface document.
 
 ``eph_timing_spacings`` registers the derived spacings and each timer's flush
-load (its longest spacing) from the working set. It also keeps a copy of the
-set's fields other than tREFI and fgr_mode. When the working set differs from
-the copy, the engine reports nothing ready and places nothing for three
-cycles, until the registered values carry the new set, and then loads every
-timer with its flush load. The power timers are loaded too, with tPD, tCSR and
-the longest of tXP, tXS and tCPDED. A LOAD_TIMING can follow a refresh or
-power command, and a spacing of that command that ran out under the old set
-may not have run out under the new one. The copy costs about 230 flops. It
-replaces a LOAD_TIMING pulse from the register unit, which the scheduler does
-not receive.
+load (its longest spacing) from the working set. The settings register raises
+``timing_new`` in the first cycle in which a set that LOAD_TIMING accepted is
+the working set, and the pulse reaches the engine through the register unit,
+the top and the scheduler. From that cycle the engine reports nothing ready
+and places nothing for three cycles, until the registered values carry the
+new set, and then loads every timer with its flush load. The power timers are
+loaded too, with tPD, tCSR and the longest of tXP, tXS and tCPDED. A
+LOAD_TIMING can follow a refresh or power command, and a spacing of that
+command that ran out under the old set may not have run out under the new
+one. Every accepted LOAD_TIMING re-times the engine, also one that applies
+an unchanged set or changes only tREFI or the refresh mode. Two LOAD_TIMING
+commands are at least two cycles apart (one APB transfer each), and a second
+pulse during the three cycles starts them again.
 
 Refresh
 -------
@@ -1262,7 +1265,14 @@ Init and PHY update
 
 The init player drives ``dfi_init_start`` after reset, then plays the init
 table on RUN_INIT exactly as written, with the scheduler held. A RUN_INIT
-accepted in power-down or self-refresh first waits for the bus to wake.
+accepted in power-down or self-refresh, or during an update, first waits for
+the bus to wake or the update to end. The player raises ``waiting`` from the
+cycle after the accepted RUN_INIT's command pulse until INIT_BUSY rises, with
+no cycle between them in which neither is high. The register unit counts a
+waiting RUN_INIT as init running: STATE.INIT_BUSY reads 1, and every
+command, staging write and table write that init running refuses or drops is
+refused or dropped, so the table that plays is the one written before
+RUN_INIT. IRQ_STATUS.INIT_DONE is set only when the table ends.
 Before the first entry, the player quiesces the scheduler as for an update
 and waits tRFC + tCWL + 8 + tWR clocks, so that a refresh, a write's
 recovery or any other spacing started before RUN_INIT has expired when the

@@ -98,6 +98,7 @@ module eph_dmc
   eph_buffer_cfg_t buffer_cfg;
   eph_hash_t hash;
   logic timing_loaded;
+  logic timing_new;
   logic cmd_arm;
   logic cmd_disarm;
   logic cmd_force_trigger;
@@ -286,6 +287,7 @@ module eph_dmc
   eph_bank_evt_t init_evt;
   logic init_flush;
   logic init_busy;
+  logic init_waiting;
   logic phy_ready;
   logic update_timeout_event;
 
@@ -347,6 +349,7 @@ module eph_dmc
       .buffer_cfg(buffer_cfg),
       .hash(hash),
       .timing_loaded(timing_loaded),
+      .timing_new(timing_new),
       .cmd_arm(cmd_arm),
       .cmd_disarm(cmd_disarm),
       .cmd_force_trigger(cmd_force_trigger),
@@ -360,6 +363,7 @@ module eph_dmc
       .arm_ok(arm_ok),
       .capture_state(capture_state),
       .init_busy(init_busy),
+      .init_waiting(init_waiting),
       .init_done(init_done),
       .phy_ready(phy_ready),
       .trigger_addr(trigger_addr),
@@ -647,6 +651,7 @@ module eph_dmc
       .clk(clk),
       .rst_n(rst_n_sync),
       .timing(timing),
+      .timing_new(timing_new),
       .policy(policy),
       .hold(sched_hold),
       .quiet(sched_quiet),
@@ -804,6 +809,7 @@ module eph_dmc
       .table_write_data(table_write_data),
       .table_read_data(table_read_data),
       .busy(init_busy),
+      .waiting(init_waiting),
       .done(init_done),
       .phy_ready(phy_ready),
       .cmd(init_cmd),

@@ -23,6 +23,8 @@ module eph_init_seq
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [31:0] table_read_data,
     output logic busy,
+    // a RUN_INIT accepted and its table not yet playing
+    output logic waiting,
     output logic done,
     output logic phy_ready,
     output eph_dfi_cmd_t [DfiPhases-1:0] cmd,
@@ -181,6 +183,7 @@ module eph_init_seq
   end
 
   assign launch = (start || start_pending) && !active && power_active && !update_hold;
+  assign waiting = start_pending;
 
   // The scheduler's last refresh or write may still be running at launch. The first entry waits
   // until the scheduler and the data path are quiet, as for an update, and then out both.

@@ -22,6 +22,7 @@ module eph_regs
     output eph_buffer_cfg_t buffer_cfg,
     output eph_hash_t hash,
     output logic timing_loaded,
+    output logic timing_new,
 
     // commands
     output logic cmd_arm,
@@ -41,6 +42,7 @@ module eph_regs
     input logic arm_ok,
     input eph_cap_state_e capture_state,
     input logic init_busy,
+    input logic init_waiting,
     input logic init_done,
     input logic phy_ready,
     input eph_addr_t trigger_addr,
@@ -244,6 +246,7 @@ module eph_regs
       .arm_ok(arm_ok),
       .capture_state(capture_state),
       .init_busy(init_busy),
+      .init_waiting(init_waiting),
       .init_done(init_done),
       .phy_ready(phy_ready),
       .trigger_seen(trigger_seen),
@@ -284,6 +287,7 @@ module eph_regs
       .buffer_cfg(buffer_cfg),
       .hash(hash),
       .timing_loaded(timing_loaded),
+      .timing_new(timing_new),
       .init_length(init_length),
       .scrub_base(scrub_base),
       .scrub_size(scrub_size),

@@ -45,6 +45,7 @@ module eph_regs_control
     input logic arm_ok,
     input eph_cap_state_e capture_state,
     input logic init_busy,
+    input logic init_waiting,
     input logic init_done,
     input logic phy_ready,
     input logic trigger_seen,
@@ -124,6 +125,7 @@ module eph_regs_control
   logic [IrqBits-1:0] irq_enable;
   logic [IrqBits-1:0] irq_set;
   logic init_busy_q;
+  logic init_running;
   logic init_done_q;
   logic init_shown_busy;
   logic loss_seen;
@@ -133,7 +135,9 @@ module eph_regs_control
   logic [1:0] power_shown;
 
   assign idle_or_done = (capture_state == CapIdle) || (capture_state == CapDone);
-  assign settings_locked = !idle_or_done || init_busy;
+  // a RUN_INIT that waits for its table counts as init running
+  assign init_running = init_busy || init_waiting;
+  assign settings_locked = !idle_or_done || init_running;
 
   // Capture and host writes on both builds, and fill writes and scrub write-backs on the ECC build.
   // The capture writes' part falls a cycle before the state leaves Stopping, so Stopping holds it.
@@ -155,7 +159,7 @@ module eph_regs_control
         cmd_refusal = error_e'(load_error);
       end
     end else if (pwdata[CmdRunInit]) begin
-      if (!idle_or_done || init_busy || update_busy || fill_running) begin
+      if (!idle_or_done || init_running || update_busy || fill_running) begin
         cmd_refusal = ErrLocked;
       end else if (!timing_loaded) begin
         cmd_refusal = ErrNoTiming;
@@ -163,7 +167,7 @@ module eph_regs_control
         cmd_refusal = ErrNoInit;
       end
     end else if (pwdata[CmdArm]) begin
-      if (!idle_or_done || init_busy || !arm_ok || fill_running) begin
+      if (!idle_or_done || init_running || !arm_ok || fill_running) begin
         cmd_refusal = ErrLocked;
       end else if (!timing_loaded) begin
         cmd_refusal = ErrNoTiming;
@@ -181,7 +185,7 @@ module eph_regs_control
         cmd_refusal = ErrNotArmed;
       end
     end else if (Ecc) begin
-      if (!idle_or_done || !init_done || init_busy || writes_state || fill_running) begin
+      if (!idle_or_done || !init_done || init_running || writes_state || fill_running) begin
         cmd_refusal = ErrLocked;
       end else if (scrub_empty) begin
         cmd_refusal = ErrBuffer;

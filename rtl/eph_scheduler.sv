@@ -12,6 +12,8 @@ module eph_scheduler
     input logic clk,
     input logic rst_n,
     input eph_timing_t timing,
+    // the first cycle of a set that LOAD_TIMING accepted
+    input logic timing_new,
     input eph_policy_t policy,
     input logic hold,
     output logic quiet,
@@ -150,6 +152,7 @@ module eph_scheduler
       .clk(clk),
       .rst_n(rst_n),
       .timing(timing),
+      .timing_new(timing_new),
       .flush(init_flush),
       .pde_look(pde_look),
       .sre_look(sre_look),

@@ -24,6 +24,8 @@ module eph_settings
     output eph_buffer_cfg_t buffer_cfg,
     output eph_hash_t hash,
     output logic timing_loaded,
+    // high in the first cycle in which a set that LOAD_TIMING accepted is applied
+    output logic timing_new,
     output logic [6:0] init_length,
 
     // applied scrub range and pacing, ECC build
@@ -401,12 +403,16 @@ module eph_settings
       buffer_cfg <= BufferReset;
       hash <= HashReset;
       timing_loaded <= 1'b0;
-    end else if (load) begin
-      timing <= staged_timing;
-      policy <= staged_policy;
-      buffer_cfg <= staged_buffer;
-      hash <= staged_hash;
-      timing_loaded <= 1'b1;
+      timing_new <= 1'b0;
+    end else begin
+      timing_new <= load;
+      if (load) begin
+        timing <= staged_timing;
+        policy <= staged_policy;
+        buffer_cfg <= staged_buffer;
+        hash <= staged_hash;
+        timing_loaded <= 1'b1;
+      end
     end
   end
 

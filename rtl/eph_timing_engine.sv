@@ -13,6 +13,8 @@ module eph_timing_engine
     /* verilator lint_off UNUSEDSIGNAL */
     input eph_timing_t timing,
     /* verilator lint_on UNUSEDSIGNAL */
+    // the first cycle of a set that LOAD_TIMING accepted
+    input logic timing_new,
     input logic flush,
 
     output logic [MaxRanks-1:0] pde_look,
@@ -108,6 +110,7 @@ module eph_timing_engine
       .clk(clk),
       .rst_n(rst_n),
       .timing(timing),
+      .timing_new(timing_new),
       .rd_to_wr(rd_to_wr),
       .wr_to_rd_s(wr_to_rd_s),
       .wr_to_rd_l(wr_to_rd_l),

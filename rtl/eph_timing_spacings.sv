@@ -9,6 +9,8 @@ module eph_timing_spacings
     /* verilator lint_off UNUSEDSIGNAL */
     input eph_timing_t timing,
     /* verilator lint_on UNUSEDSIGNAL */
+    // the first cycle of a set that LOAD_TIMING accepted
+    input logic timing_new,
 
     // derived spacings
     output logic [TimerWidth-1:0] rd_to_wr,
@@ -151,37 +153,22 @@ module eph_timing_spacings
     assign flush_wr_load = flush_wr_rank;
   end
 
-  // The engine compares the working set with its own copy instead of taking the LOAD_TIMING
-  // pulse. A changed set holds every command for three cycles, until the derived spacings and
-  // flush loads above carry it, and then reloads every timer.
+  // A new set holds every command for three cycles, until the derived spacings and flush loads
+  // above carry it, and then reloads every timer.
   localparam int RetimeSteps = 2;
 
-  eph_timing_t engine_set;
-  eph_timing_t held_set;
-  logic held_valid;
-  logic set_changed;
   logic [1:0] retime_count;
 
-  always_comb begin
-    engine_set = timing;
-    engine_set.trefi = '0;
-    engine_set.fgr_mode = 1'b0;
-  end
-
-  assign set_changed  = held_valid && engine_set != held_set;
-  assign retiming     = set_changed || retime_count != '0;
-  assign retime_flush = !set_changed && retime_count == 2'd1;
+  assign retiming     = timing_new || retime_count != '0;
+  assign retime_flush = !timing_new && retime_count == 2'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_set <= '0;
-      held_valid <= 1'b0;
       retime_count <= '0;
-    end else begin
-      held_set   <= engine_set;
-      held_valid <= 1'b1;
-      if (set_changed) retime_count <= 2'(RetimeSteps);
-      else if (retime_count != '0) retime_count <= retime_count - 2'd1;
+    end else if (timing_new) begin
+      retime_count <= 2'(RetimeSteps);
+    end else if (retime_count != '0) begin
+      retime_count <= retime_count - 2'd1;
     end
   end
 

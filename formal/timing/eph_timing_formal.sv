@@ -95,6 +95,12 @@ module eph_timing_formal
   eph_timing_t timing;
   assign timing = long_set ? Long : Small;
 
+  // the register unit's pulse of a newly applied set, from a change of the set
+  logic long_set_q;
+  logic timing_new;
+  always_ff @(posedge clk) long_set_q <= long_set;
+  assign timing_new = long_set != long_set_q;
+
   // spacings of the working set
   distance_t trcd;
   distance_t trp;
@@ -171,6 +177,7 @@ module eph_timing_formal
       .clk(clk),
       .rst_n(rst_n),
       .timing(timing),
+      .timing_new(timing_new),
       .flush(flush),
       .pde_look(pde_look),
       .sre_look(sre_look),

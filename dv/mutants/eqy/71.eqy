@@ -29,6 +29,7 @@ group chain_link
 group rank_next
 group rank
 group chain_next
+group chain_join
 group chain
 group taken
 group soft_ref

@@ -70,6 +70,7 @@ module tb_eph_init_seq;
       .table_write_data(table_write_data),
       .table_read_data(table_read_data),
       .busy(busy),
+      .waiting(),
       .done(done),
       .phy_ready(phy_ready),
       .cmd(cmd),

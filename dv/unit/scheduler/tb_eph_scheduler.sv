@@ -24,6 +24,11 @@ module tb_eph_scheduler;
   always #0.8335 clk = ~clk;
 
   eph_timing_t timing;
+  // the register unit's pulse of a newly applied set, taken here from a change of the set
+  eph_timing_t timing_q;
+  logic timing_new;
+  always_ff @(posedge clk) timing_q <= timing;
+  assign timing_new = rst_n && timing != timing_q;
   eph_policy_t policy;
   logic hold;
   logic quiet;
@@ -104,6 +109,7 @@ module tb_eph_scheduler;
       .clk(clk),
       .rst_n(rst_n),
       .timing(timing),
+      .timing_new(timing_new),
       .policy(policy),
       .hold(hold),
       .quiet(quiet),

@@ -13,6 +13,11 @@ module tb_eph_timing;
   end
 
   eph_timing_t timing;
+  // the register unit's pulse of a newly applied set, taken here from a change of the set
+  eph_timing_t timing_q;
+  logic timing_new;
+  always_ff @(posedge clk) timing_q <= timing;
+  assign timing_new = rst_n && timing != timing_q;
   logic flush = 1'b0;
   logic col_valid = 1'b0;
   logic col_write = 1'b0;
@@ -48,6 +53,7 @@ module tb_eph_timing;
         .clk(clk),
         .rst_n(rst_n),
         .timing(timing),
+        .timing_new(timing_new),
         .flush(flush),
         .pde_look(pde_look[engine]),
         .sre_look(sre_look[engine]),
