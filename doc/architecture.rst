@@ -1006,19 +1006,22 @@ across the cycle boundary too. The derived spacings and the reset timing set
 are listed in the interface document.
 
 ``eph_timing_spacings`` registers the derived spacings and each timer's flush
-load (its longest spacing) from the working set. The settings register raises
-``timing_new`` in the first cycle in which a set that LOAD_TIMING accepted is
-the working set, and the pulse reaches the engine through the register unit,
-the top and the scheduler. From that cycle the engine reports nothing ready
+load (its longest spacing) from the working set. The settings register
+compares the staged set with the working set in every cycle, leaving out
+tREFI and fgr_mode, and registers the result beside its LOAD_TIMING checks.
+It raises ``timing_new`` in the first cycle of a set that LOAD_TIMING applied
+when that compare found a difference, and the pulse reaches the engine
+through the register unit, the top and the scheduler. From that cycle the engine reports nothing ready
 and places nothing for three cycles, until the registered values carry the
 new set, and then loads every timer with its flush load. The power timers are
 loaded too, with tPD, tCSR and the longest of tXP, tXS and tCPDED. A
 LOAD_TIMING can follow a refresh or power command, and a spacing of that
 command that ran out under the old set may not have run out under the new
-one. Every accepted LOAD_TIMING re-times the engine, also one that applies
-an unchanged set or changes only tREFI or the refresh mode. Two LOAD_TIMING
-commands are at least two cycles apart (one APB transfer each), and a second
-pulse during the three cycles starts them again.
+one. A LOAD_TIMING that changes only tREFI or the refresh mode, or nothing,
+raises no pulse and leaves the running spacings as they are, so firmware can
+repeat it without holding the bus. Two LOAD_TIMING commands are at least two
+cycles apart (one APB transfer each), and a second pulse during the three
+cycles starts them again.
 
 Refresh
 -------

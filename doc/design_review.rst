@@ -1379,3 +1379,56 @@ interface.
        load of pins and wire. The guard is on, with plain controls for the
        reset synchronizer's clears.
      - ``make pnr``, ``make equiv``
+
+Review of the re-time pulse and the waiting RUN_INIT
+----------------------------------------------------
+
+The plan to re-time the timing engine on a pulse from the settings register,
+in place of its copy of the working set, and to count a RUN_INIT that waits
+for the bus as init running, was reviewed before its RTL was finished. The
+review worked LOAD_TIMING against placed commands, init flushes, refreshes,
+power commands and back-to-back loads, and RUN_INIT against power states,
+controller updates, every command and reset, and found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The pulse re-times on every accepted LOAD_TIMING, also one that
+       applies an unchanged set. Each then holds the bus for tXS and the
+       three cycles (about 186 cycles with the reset set), so a LOAD_TIMING
+       of the same set every 180 cycles places no refresh at all. The
+       interface leaves the running spacings alone for such a load.
+     - high
+     - The settings register compares the staged set with the working set
+       (tREFI and fgr_mode aside) every cycle, as it checks the staged set,
+       and raises the pulse only for a load of a changed set.
+     - timing unit testbench; top-level LOAD_TIMING tests
+   * - T2
+     - STATE.INIT_BUSY leaves out the wait. A RUN_INIT accepted in the
+       cycle a controller update falls due waits for the update while
+       STATE reads INIT_BUSY 0 and, after an earlier table, INIT_DONE 1.
+     - medium
+     - STATE.INIT_BUSY reads the waiting RUN_INIT too, from d = 2 after
+       every accepted RUN_INIT.
+     - register control unit testbench; init_wait_locked
+   * - T3
+     - The ECC build's scrub starts a line while a RUN_INIT waits, in the
+       update case above and in the cycle the bus wakes for it, although
+       scrub lines start only while init is not running.
+     - medium
+     - The scrub takes the waiting RUN_INIT as init running.
+     - ECC top-level tests of RUN_INIT with the scrub on
+   * - T4
+     - The interface did not say that init running includes the wait, and
+       still gave INIT_BUSY as high only while the table plays.
+     - low
+     - The interface defines init running as a RUN_INIT waiting or
+       playing, with the STATE bit and its delay to match.
+     - document change

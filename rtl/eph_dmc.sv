@@ -911,7 +911,7 @@ module eph_dmc
         .ecc_cfg(ecc_cfg),
         .scrub_restart(scrub_restart),
         .init_done(init_done),
-        .init_busy(init_busy),
+        .init_busy(init_busy || init_waiting),
         .fill_busy(fill_busy),
         .power_active(scrub_allowed),
         .scrub_valid(scrub_valid),

@@ -24,7 +24,7 @@ module eph_settings
     output eph_buffer_cfg_t buffer_cfg,
     output eph_hash_t hash,
     output logic timing_loaded,
-    // high in the first cycle in which a set that LOAD_TIMING accepted is applied
+    // high in the first cycle of an applied set whose spacings differ from the last
     output logic timing_new,
     output logic [6:0] init_length,
 
@@ -172,6 +172,7 @@ module eph_settings
   /* verilator lint_on UNUSEDSIGNAL */
 
   eph_timing_t staged_timing;
+  logic spacings_differ;
   eph_policy_t staged_policy;
   eph_buffer_cfg_t staged_buffer;
   eph_hash_t staged_hash;
@@ -383,15 +384,27 @@ module eph_settings
     end
   end
 
-  // Both checks are registered to keep them off the APB access path. They are
-  // always current at a CMD access because every access has a setup cycle.
+  // spacing fields of a set; tREFI and the refresh mode belong to the refresh unit
+  function automatic eph_timing_t spacing_fields(input eph_timing_t t);
+    eph_timing_t fields;
+    fields = t;
+    fields.trefi = '0;
+    fields.fgr_mode = 1'b0;
+    return fields;
+  endfunction
+
+  // The checks and the compare with the working set are registered to keep them
+  // off the APB access path. They are always current at a CMD access because
+  // every access has a setup cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_error <= check_staging(EphTimingDdr5_4800, PolicyReset, BufferReset, ScrubReset);
       arm_too_large <= arm_size_exceeded(BufferReset);
+      spacings_differ <= 1'b0;
     end else begin
       load_error <= check_staging(staged_timing, staged_policy, staged_buffer, staged_scrub);
       arm_too_large <= arm_size_exceeded(buffer_cfg);
+      spacings_differ <= spacing_fields(staged_timing) != spacing_fields(timing);
     end
   end
 
@@ -405,7 +418,7 @@ module eph_settings
       timing_loaded <= 1'b0;
       timing_new <= 1'b0;
     end else begin
-      timing_new <= load;
+      timing_new <= load && spacings_differ;
       if (load) begin
         timing <= staged_timing;
         policy <= staged_policy;
@@ -473,6 +486,9 @@ module eph_settings
   ));
   eph_settings_write_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_en |-> hit);
+  eph_settings_new_on_change :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      timing_new == (spacing_fields(timing) != spacing_fields($past(timing))));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
