@@ -135,8 +135,9 @@ module eph_regs_control
   logic [1:0] power_shown;
 
   assign idle_or_done = (capture_state == CapIdle) || (capture_state == CapDone);
-  // a RUN_INIT that waits for its table counts as init running
-  assign init_running = init_busy || init_waiting;
+  // A RUN_INIT that waits for its table counts as init running. The pulse covers the cycle before
+  // the player's wait flag or busy rises.
+  assign init_running = init_busy || init_waiting || cmd_run_init;
   assign settings_locked = !idle_or_done || init_running;
 
   // Capture and host writes on both builds, and fill writes and scrub write-backs on the ECC build.
@@ -286,7 +287,7 @@ module eph_regs_control
     end
   end
 
-  assign init_shown_busy = init_busy || init_busy_q;
+  assign init_shown_busy = init_busy || init_waiting || init_busy_q;
 
   assign state = {
     19'd0,
@@ -366,6 +367,9 @@ module eph_regs_control
       cmd_write && cmd_one_hot && settings_locked &&
       (pwdata[CmdLoadTiming] || pwdata[CmdRunInit] || pwdata[CmdArm] || (Ecc && pwdata[CmdFill]))
       |-> cmd_refusal == ErrLocked);
+  eph_regs_control_run_init_locks :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cmd_run_init || init_waiting |-> settings_locked && !staging_write && !table_write_en);
   eph_regs_control_table_refused_not_written :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       table_write_en && (table_word == 2'd0) |->

@@ -10,6 +10,10 @@ module tb_eph_regs_control;
   localparam int CmdArm = 2;
   localparam int CmdDisarm = 3;
   localparam int CmdForceTrigger = 4;
+  localparam int CmdFill = 5;
+  localparam int StateInitDone = 3;
+  localparam int StateInitBusy = 4;
+  localparam int IrqInitDone = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -28,7 +32,9 @@ module tb_eph_regs_control;
   logic [1:0] table_word = '0;
   logic pslverr;
   logic addr_table = 1'b0;
+  logic addr_staging = 1'b0;
   logic addr_cmd = 1'b0;
+  logic addr_irq_status = 1'b0;
 
   // status seen by the refusals
   logic [3:0] load_error = '0;
@@ -38,6 +44,7 @@ module tb_eph_regs_control;
   logic arm_ok = 1'b1;
   eph_cap_state_e capture_state = CapIdle;
   logic init_busy = 1'b0;
+  logic init_waiting = 1'b0;
   logic init_done = 1'b0;
   logic phy_ready = 1'b0;
   logic update_busy = 1'b0;
@@ -76,9 +83,9 @@ module tb_eph_regs_control;
       .addr_mapped(1'b1),
       .addr_read_only(1'b0),
       .addr_table(addr_table),
-      .addr_staging(1'b0),
+      .addr_staging(addr_staging),
       .addr_cmd(addr_cmd),
-      .addr_irq_status(1'b0),
+      .addr_irq_status(addr_irq_status),
       .addr_irq_enable(1'b0),
       .addr_counter_clear(1'b0),
       .load_error(load_error),
@@ -97,6 +104,7 @@ module tb_eph_regs_control;
       .arm_ok(arm_ok),
       .capture_state(capture_state),
       .init_busy(init_busy),
+      .init_waiting(init_waiting),
       .init_done(init_done),
       .phy_ready(phy_ready),
       .trigger_seen(1'b0),
@@ -129,7 +137,7 @@ module tb_eph_regs_control;
   // the refusal rows of each command, in the interface's order
   function automatic int expected_code(input logic [31:0] word);
     bit idle_or_done = capture_state inside {CapIdle, CapDone};
-    bit locked = !idle_or_done || init_busy;
+    bit locked = !idle_or_done || init_busy || init_waiting || cmd_run_init;
     bit writes = writes_busy || (capture_state == CapStopping);
     bit fill = cmd_fill || fill_busy;
     if (word[31:6] != '0 || !$onehot(word[5:0])) return 10;
@@ -157,6 +165,19 @@ module tb_eph_regs_control;
     return 0;
   endfunction
 
+  // the access phase ends at the next edge
+  task automatic end_access();
+    @(posedge clk);
+    #0.1;
+    access = 1'b0;
+    write_access = 1'b0;
+    pwrite = 1'b0;
+    addr_cmd = 1'b0;
+    addr_table = 1'b0;
+    addr_staging = 1'b0;
+    addr_irq_status = 1'b0;
+  endtask
+
   // one CMD write; inputs change just past the edge and the access is checked before the next
   task automatic command(input logic [31:0] word, input string what);
     int want;
@@ -171,12 +192,7 @@ module tb_eph_regs_control;
           "%s: PSLVERR %0b, code %0d expected", what, pslverr, want));
     check(load_accept == (want == 0 && word == 32'(1 << CmdLoadTiming)), {
           what, ": LOAD_TIMING accept"});
-    @(posedge clk);
-    #0.1;
-    access = 1'b0;
-    write_access = 1'b0;
-    pwrite = 1'b0;
-    addr_cmd = 1'b0;
+    end_access();
     check(int'(cmd_error_value) == want, $sformatf(
           "%s: CMD_ERROR %0d, %0d expected", what, cmd_error_value, want));
     check(
@@ -198,12 +214,38 @@ module tb_eph_regs_control;
     #0.5;
     check(pslverr == refused && table_write_en == !refused, $sformatf(
           "%s: PSLVERR %0b, write enable %0b", what, pslverr, table_write_en));
-    @(posedge clk);
-    #0.1;
-    access = 1'b0;
-    write_access = 1'b0;
-    pwrite = 1'b0;
-    addr_table = 1'b0;
+    end_access();
+  endtask
+
+  // one write to a staging register, or to IRQ_STATUS
+  task automatic other_write(input bit staging, input logic [31:0] data, input bit refused,
+                             input string what);
+    access = 1'b1;
+    write_access = 1'b1;
+    pwrite = 1'b1;
+    addr_staging = staging;
+    addr_irq_status = !staging;
+    pwdata = data;
+    #0.5;
+    check(pslverr == refused && staging_write == (staging && !refused), $sformatf(
+          "%s: PSLVERR %0b, staging write %0b", what, pslverr, staging_write));
+    end_access();
+  endtask
+
+  // the flags settle just after the inputs change
+  task automatic check_init_flags(input bit busy_shown, input bit done_shown, input bit irq_done,
+                                  input string what);
+    #0.05;
+    check(
+        state[StateInitBusy] == busy_shown && state[StateInitDone] == done_shown &&
+          irq_status_value[IrqInitDone] == irq_done,
+        $sformatf(
+        "%s: STATE.INIT_BUSY %0b, STATE.INIT_DONE %0b, IRQ_STATUS.INIT_DONE %0b",
+        what,
+        state[StateInitBusy],
+        state[StateInitDone],
+        irq_status_value[IrqInitDone]
+        ));
   endtask
 
   task automatic settle();
@@ -252,6 +294,77 @@ module tb_eph_regs_control;
     init_busy = 1'b1;
     table_write(2'd0, 32'(CmdMrw), 1'b1, "word 0 while init runs");
     init_busy = 1'b0;
+    init_waiting = 1'b1;
+    table_write(2'd0, 32'(CmdMrw), 1'b1, "word 0 while RUN_INIT waits");
+    init_waiting = 1'b0;
+  endtask
+
+  // A RUN_INIT accepted in power-down waits for the bus, with the player's waiting flag from the
+  // cycle after the command pulse until busy rises. The commands follow each other without idle
+  // cycles, so the first lands in the pulse cycle itself.
+  task automatic case_run_init_waits(input bit first);
+    string run = first ? "first RUN_INIT" : "later RUN_INIT";
+    settle();
+    capture_state = CapIdle;
+    timing_loaded = 1'b1;
+    phy_ready = 1'b1;
+    init_busy = 1'b0;
+    init_waiting = 1'b0;
+    init_done = !first;
+    arm_ok = 1'b1;
+    arm_too_large = 1'b0;
+    update_busy = 1'b0;
+    writes_busy = 1'b0;
+    load_error = '0;
+    scrub_empty = 1'b0;
+    wait_cycles(2);
+    other_write(1'b0, 32'(1 << IrqInitDone), 1'b0, "IRQ_STATUS.INIT_DONE cleared");
+    check_init_flags(1'b0, !first, 1'b0, {run, ": before RUN_INIT"});
+
+    command(32'(1 << CmdRunInit), {run, " in power-down"});
+    check(cmd_error_value == 4'd0, {run, " in power-down refused"});
+    command(32'(1 << CmdArm), {run, ": ARM in the command pulse cycle"});
+    check(cmd_error_value == 4'd1, {run, ": ARM in the command pulse cycle not locked"});
+    init_waiting = 1'b1;
+    check_init_flags(1'b1, !first, 1'b0, {run, ": wait begun"});
+
+    // every locked command and write in the wait
+    command(32'(1 << CmdLoadTiming), {run, ": LOAD_TIMING in the wait"});
+    check_init_flags(1'b1, !first, 1'b0, {run, ": after LOAD_TIMING"});
+    other_write(1'b1, 32'd7, 1'b1, {run, ": staging write in the wait"});
+    check_init_flags(1'b1, !first, 1'b0, {run, ": after the staging write"});
+    table_write(2'd0, 32'(CmdMrw), 1'b1, {run, ": table write in the wait"});
+    check_init_flags(1'b1, !first, 1'b0, {run, ": after the table write"});
+    command(32'(1 << CmdRunInit), {run, ": second RUN_INIT in the wait"});
+    check(cmd_error_value == 4'd1, {run, ": second RUN_INIT in the wait not locked"});
+    command(32'(1 << CmdArm), {run, ": ARM in the wait"});
+    check(cmd_error_value == 4'd1, {run, ": ARM in the wait not locked"});
+    command(32'(1 << CmdFill), {run, ": FILL in the wait"});
+    check(cmd_error_value == 4'd1, {run, ": FILL in the wait not locked"});
+    for (int i = 0; i < 4; i++) begin
+      wait_cycles(1);
+      check_init_flags(1'b1, !first, 1'b0, {run, ": idle in the wait"});
+    end
+
+    // the bus wakes and the table plays
+    init_waiting = 1'b0;
+    init_busy = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      check_init_flags(1'b1, !first, 1'b0, {run, ": table playing"});
+      wait_cycles(1);
+    end
+    command(32'(1 << CmdArm), {run, ": ARM while the table plays"});
+    check(cmd_error_value == 4'd1, {run, ": ARM while the table plays not locked"});
+
+    // the table ends, and STATE and the interrupt follow a cycle later
+    init_busy = 1'b0;
+    init_done = 1'b1;
+    check_init_flags(1'b1, !first, 1'b0, {run, ": last cycle of the table seen"});
+    wait_cycles(1);
+    check_init_flags(1'b0, 1'b1, 1'b1, {run, ": table ended"});
+    command(32'(1 << CmdArm), {run, ": ARM after the table"});
+    check(cmd_error_value == 4'd0, {run, ": ARM after the table refused"});
+    settle();
   endtask
 
   // every command against random status, with the status weighted toward single faults
@@ -263,6 +376,7 @@ module tb_eph_regs_control;
       if ($urandom_range(0, 2) != 0)
         capture_state = ($urandom_range(0, 1) != 0) ? CapIdle : CapDone;
       init_busy = $urandom_range(0, 3) == 0;
+      init_waiting = !init_busy && ($urandom_range(0, 5) == 0);
       init_done = $urandom_range(0, 3) != 0;
       timing_loaded = $urandom_range(0, 3) != 0;
       phy_ready = $urandom_range(0, 5) != 0;
@@ -291,6 +405,8 @@ module tb_eph_regs_control;
 
     case_arm_in_init();
     case_table_commands();
+    case_run_init_waits(1'b1);
+    case_run_init_waits(1'b0);
     case_random(20_000);
     for (int code = 0; code <= 10; code++) begin
       $display("code %0d: %0d", code, refusals[code]);
