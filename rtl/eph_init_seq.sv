@@ -183,6 +183,9 @@ module eph_init_seq
   end
 
   assign launch = (start || start_pending) && !active && power_active && !update_hold;
+
+  // The start cycle itself is covered by the register unit's own command pulse. From the next
+  // cycle start_pending holds up to and through the launch, and busy follows the launch.
   assign waiting = start_pending;
 
   // The scheduler's last refresh or write may still be running at launch. The first entry waits
@@ -495,6 +498,17 @@ module eph_init_seq
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done |=> done);
   eph_init_seq_no_write_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) table_write_en |-> !in_run);
+  eph_init_seq_waiting_hands_over :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      start || waiting |=> waiting || busy);
+  eph_init_seq_waiting_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) waiting |-> !busy && !active);
+  eph_init_seq_busy_after_run_init :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
+      busy
+  ) |-> $past(
+      start || waiting
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -26,11 +26,12 @@ module tb_eph_init_seq;
   logic [31:0] table_write_data;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] table_read_data;
-  logic phy_ready;
   logic init_active;
   logic update_timeout_event;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic phy_ready;
   logic busy;
+  logic waiting;
   logic done;
   eph_dfi_cmd_t [DfiPhases-1:0] cmd;
   logic init_evt_valid;
@@ -62,15 +63,15 @@ module tb_eph_init_seq;
       .rst_n(rst_n),
       .timing(timing),
       .policy(policy),
-      .start(start),
+      .start(player_start),
       .length(length),
-      .table_write_en(table_write_en),
+      .table_write_en(player_table_write),
       .table_index(table_index),
       .table_word(table_word),
       .table_write_data(table_write_data),
       .table_read_data(table_read_data),
       .busy(busy),
-      .waiting(),
+      .waiting(waiting),
       .done(done),
       .phy_ready(phy_ready),
       .cmd(cmd),
@@ -95,6 +96,102 @@ module tb_eph_init_seq;
       .dfi_phyupd_req(dfi_phyupd_req),
       .dfi_phyupd_ack(dfi_phyupd_ack),
       .update_timeout_event(update_timeout_event)
+  );
+
+  // The register control unit in front of the player, as in the block. Its APB writes reach the
+  // player beside the testbench's own start and table writes.
+  localparam int CmdLoadTiming = 0;
+  localparam int CmdRunInit = 1;
+  localparam int CmdArm = 2;
+  localparam int StateInitDone = 3;
+  localparam int StateInitBusy = 4;
+  localparam int IrqInitDone = 4;
+
+  logic access;
+  logic write_access;
+  logic [31:0] pwdata;
+  logic addr_table;
+  logic addr_staging;
+  logic addr_cmd;
+  logic addr_irq_status;
+  logic pslverr;
+  logic cmd_run_init;
+  logic load_accept;
+  logic staging_write;
+  logic control_table_write;
+  logic [31:0] state;
+  logic [31:0] irq_status_value;
+  logic [3:0] cmd_error_value;
+  logic player_start;
+  logic player_table_write;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic cmd_arm;
+  logic cmd_disarm;
+  logic cmd_force_trigger;
+  logic fill_accept;
+  logic counter_clear;
+  logic [31:0] irq_enable_value;
+  logic irq;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign player_start = start || cmd_run_init;
+  assign player_table_write = table_write_en || control_table_write;
+
+  eph_regs_control #(
+      .CFG(CFG)
+  ) u_control (
+      .clk(clk),
+      .rst_n(rst_n),
+      .access(access),
+      .write_access(write_access),
+      .pwrite(write_access),
+      .pwdata(pwdata),
+      .table_word(table_word),
+      .pslverr(pslverr),
+      .addr_mapped(1'b1),
+      .addr_read_only(1'b0),
+      .addr_table(addr_table),
+      .addr_staging(addr_staging),
+      .addr_cmd(addr_cmd),
+      .addr_irq_status(addr_irq_status),
+      .addr_irq_enable(1'b0),
+      .addr_counter_clear(1'b0),
+      .load_error(4'd0),
+      .arm_too_large(1'b0),
+      .timing_loaded(1'b1),
+      .scrub_empty(1'b0),
+      .cmd_arm(cmd_arm),
+      .cmd_disarm(cmd_disarm),
+      .cmd_force_trigger(cmd_force_trigger),
+      .cmd_run_init(cmd_run_init),
+      .load_accept(load_accept),
+      .fill_accept(fill_accept),
+      .staging_write(staging_write),
+      .table_write_en(control_table_write),
+      .counter_clear(counter_clear),
+      .arm_ok(1'b1),
+      .capture_state(CapIdle),
+      .init_busy(busy),
+      .init_waiting(waiting),
+      .init_done(done),
+      .phy_ready(phy_ready),
+      .trigger_seen(1'b0),
+      .power_state(2'd0),
+      .update_busy(update_busy),
+      .writes_busy(1'b0),
+      .fill_busy(1'b0),
+      .cmd_fill(1'b0),
+      .loss_event('0),
+      .order_error_event('0),
+      .trigger_event(1'b0),
+      .capture_done_event(1'b0),
+      .update_timeout_event(update_timeout_event),
+      .ecc_irq_set('0),
+      .state(state),
+      .irq_status_value(irq_status_value),
+      .irq_enable_value(irq_enable_value),
+      .cmd_error_value(cmd_error_value),
+      .irq(irq)
   );
 
   // The scheduler is quiet a cycle after its hold, and the PHY acks controller updates at once. The
@@ -210,6 +307,8 @@ module tb_eph_init_seq;
 
   task automatic restart();
     rst_n = 1'b0;
+    release_bus();
+    pwdata = '0;
     timing = EphTimingDdr5_4800;
     policy = '0;
     policy.phyupd_limit = 12'd512;
@@ -292,6 +391,146 @@ module tb_eph_init_seq;
     check(4 * flush_cycle >= last_end, $sformatf("%s: flush before the last wait", name));
     $display("%s: %0d entries, %0d events, flush %0d clocks after the last wait", name,
              played.size(), events.size(), 4 * flush_cycle - last_end);
+  endtask
+
+  // STATE.INIT_BUSY from the cycle after the RUN_INIT pulse to the end of the table, and the
+  // cycles in which busy falls and the INIT_DONE flags rise
+  bit watch_busy;
+  bit busy_before;
+  bit irq_done_before;
+  bit state_done_before;
+  longint busy_fell;
+  longint irq_done_rose;
+  longint state_done_rose;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watch_busy <= 1'b0;
+    end else begin
+      if (watch_busy && !state[StateInitBusy])
+        fail("STATE.INIT_BUSY low after an accepted RUN_INIT");
+      if (watch_busy && !waiting && !busy) watch_busy <= 1'b0;
+      if (cmd_run_init) watch_busy <= 1'b1;
+      if (busy_before && !busy) busy_fell <= cycle;
+      if (!irq_done_before && irq_status_value[IrqInitDone]) irq_done_rose <= cycle;
+      if (!state_done_before && state[StateInitDone]) state_done_rose <= cycle;
+    end
+    busy_before <= busy;
+    irq_done_before <= irq_status_value[IrqInitDone];
+    state_done_before <= state[StateInitDone];
+  end
+
+  typedef enum {
+    ToCmd,
+    ToStaging,
+    ToTable,
+    ToIrqStatus
+  } target_e;
+
+  function automatic void release_bus();
+    access = 1'b0;
+    write_access = 1'b0;
+    addr_cmd = 1'b0;
+    addr_staging = 1'b0;
+    addr_table = 1'b0;
+    addr_irq_status = 1'b0;
+  endfunction
+
+  // One APB write through the register control unit, with an idle cycle before the next. The
+  // access phase is the cycle between the two falling edges.
+  task automatic apb_write(input target_e target, input logic [31:0] data, input bit refused,
+                           input string what);
+    @(negedge clk);
+    access = 1'b1;
+    write_access = 1'b1;
+    addr_cmd = target == ToCmd;
+    addr_staging = target == ToStaging;
+    addr_table = target == ToTable;
+    addr_irq_status = target == ToIrqStatus;
+    pwdata = data;
+    table_write_data = data;
+    #0.3;
+    check(pslverr == refused, $sformatf("%s: PSLVERR %0b", what, pslverr));
+    check(!(load_accept || staging_write || control_table_write) || !refused, {
+          what, ": refused write taken"});
+    @(negedge clk);
+    release_bus();
+    if (target == ToCmd)
+      check(int'(cmd_error_value) == (refused ? 1 : 0), $sformatf(
+            "%s: CMD_ERROR %0d", what, cmd_error_value));
+  endtask
+
+  // Every write that init running locks, while a RUN_INIT waits in power-down. The table write
+  // would turn entry 0 into an MRR at another address.
+  task automatic locked_in_wait(input string run);
+    apb_write(ToCmd, 32'(1 << CmdArm), 1'b1, {run, ": ARM in the wait"});
+    check(waiting && !busy, {run, ": RUN_INIT not waiting in power-down"});
+    apb_write(ToCmd, 32'(1 << CmdLoadTiming), 1'b1, {run, ": LOAD_TIMING in the wait"});
+    apb_write(ToStaging, 32'd7, 1'b1, {run, ": staging write in the wait"});
+    table_index = '0;
+    table_word  = 2'd0;
+    apb_write(ToTable, 32'(CmdMrr), 1'b1, {run, ": table word 0 in the wait"});
+    table_word = 2'd1;
+    apb_write(ToTable, 32'h1F0, 1'b1, {run, ": table word 1 in the wait"});
+    apb_write(ToCmd, 32'(1 << CmdRunInit), 1'b1, {run, ": second RUN_INIT in the wait"});
+    check(waiting && !busy && played.size() == 0, {run, ": wait ended in power-down"});
+    check(!irq_status_value[IrqInitDone], {run, ": IRQ_STATUS.INIT_DONE set in the wait"});
+  endtask
+
+  // the played entries against the table written before RUN_INIT
+  task automatic check_played(input string run);
+    check(played.size() == table_entries.size(), $sformatf(
+          "%s: %0d of %0d entries played", run, played.size(), table_entries.size()));
+    foreach (table_entries[i]) begin
+      if (i < played.size())
+        check(played[i].cmd == table_entries[i].cmd && played[i].addr == table_entries[i].addr,
+              $sformatf(
+              "%s: entry %0d played as %s at 0x%0x", run, i, played[i].cmd.name(), played[i].addr));
+    end
+  endtask
+
+  // RUN_INIT through the register unit in power-down, first after reset and once more after it
+  task automatic case_run_init_in_power_down();
+    longint woken;
+    restart();
+    add(CmdMpc, 0, 0, 5, 20);
+    add(CmdMrw, 0, 0, 'h0824, 30);
+    add(CmdAct, 1, 1, 9, 40);
+    add(CmdPreab, 0, 0, 0, 12);
+    load_table();
+    power_active = 1'b0;
+    for (int run = 0; run < 2; run++) begin
+      string name = (run == 0) ? "first RUN_INIT in power-down" : "later RUN_INIT in power-down";
+      played.delete();
+      flush_cycle = -1;
+      apb_write(ToCmd, 32'(1 << CmdRunInit), 1'b0, name);
+      locked_in_wait(name);
+      check(state[StateInitDone] == (run != 0), {name, ": STATE.INIT_DONE changed in the wait"});
+      wait_cycles(30);
+      check(played.size() == 0 && !busy, {name, ": table started in power-down"});
+      @(negedge clk);
+      power_active = 1'b1;
+      woken = cycle;
+      while (!(done && !busy && flush_cycle >= 0 && !sched_hold) && cycle - woken < 5000)
+      @(posedge clk);
+      wait_cycles(2);
+      check_played(name);
+      check(
+          irq_status_value[IrqInitDone] && irq_done_rose == busy_fell + 1, $sformatf(
+          "%s: IRQ_STATUS.INIT_DONE in cycle %0d, busy fell in %0d", name, irq_done_rose, busy_fell
+          ));
+      if (run == 0)
+        check(state_done_rose == busy_fell + 1, $sformatf(
+              "%s: STATE.INIT_DONE in cycle %0d, busy fell in %0d", name, state_done_rose, busy_fell
+              ));
+      check(!state[StateInitBusy], {name, ": STATE.INIT_BUSY high after the table"});
+      $display("%s: %0d entries played, busy fell in cycle %0d, INIT_DONE interrupt in %0d",
+               name, played.size(), busy_fell, irq_done_rose);
+      apb_write(ToIrqStatus, 32'(1 << IrqInitDone), 1'b0, {name, ": IRQ_STATUS.INIT_DONE cleared"});
+      @(negedge clk);
+      power_active = 1'b0;
+    end
+    power_active = 1'b1;
   endtask
 
   // a table of every bank command and a few others
@@ -593,6 +832,7 @@ module tb_eph_init_seq;
     case_events();
     case_dense();
     case_wait_active();
+    case_run_init_in_power_down();
     case_phy_update();
     case_phy_prepare();
     case_ctrl_update();
