@@ -877,7 +877,8 @@ Control and status
      - clear the correctable log [0], the uncorrectable log [1]
 
 ``STATE`` bits: INIT_DONE is set when the init table has been played for
-the first time and stays set until reset. INIT_BUSY is high while it plays. LOSS is set
+the first time and stays set until reset. INIT_BUSY is high while init is
+running, as defined with the command refusals below. LOSS is set
 by any dropped record and ORDER_ERROR by any order error, both until the next
 ARM. WRITES_BUSY is high while the capture state is Stopping, while a capture
 or host write is in the write queue or its data has not left the DFI, and on
@@ -910,7 +911,11 @@ Commands
 A refused CMD write gives PSLVERR, writes its code into CMD_ERROR and
 changes nothing else. An accepted command clears CMD_ERROR. Each command is
 checked against the rows of its own list in order, and the first failing
-row gives the code.
+row gives the code. Init is running from the cycle after the access phase of
+an accepted RUN_INIT until the last wait of its table has passed. This
+includes the time in which a RUN_INIT accepted in power-down, in
+self-refresh or during an update waits for the bus to wake or the update to
+end, so that the table played is the one written before RUN_INIT.
 
 .. list-table:: Command refusals
    :header-rows: 1
@@ -1340,7 +1345,7 @@ shows part of an event.
      - access phase of the accepted CMD write
      - 2
    * - STATE.INIT_BUSY rising
-     - access phase of the RUN_INIT write, when the table starts at once
+     - access phase of the accepted RUN_INIT write
      - 2
    * - STATE.INIT_DONE, INIT_BUSY falling, IRQ_STATUS.INIT_DONE
      - cycle ``E`` holding the last DRAM clock of the last entry's wait
@@ -1411,8 +1416,9 @@ The command pulses are taken one cycle after the access phase of the CMD
 write, which is why the capture state and INIT_BUSY have ``d`` = 2.
 FILL_BUSY falls on the edge that sets FILL_DONE, so a read of ECC_STATUS
 never shows both low between an accepted FILL and the next one. A
-RUN_INIT accepted in a power state starts the table later, when the bus is
-active.
+RUN_INIT accepted in a power state or during an update starts its table
+later, once the bus is active and the update has ended, but INIT_BUSY rises
+with the same delay.
 
 For the last init table entry, with its command in slot ``s`` of DFI cycle
 ``c`` and a wait of ``w`` DRAM clocks (1 when the wait is 0), ``E`` is
