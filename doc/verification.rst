@@ -483,6 +483,27 @@ listed in the known issues.
        the DFI: the device model holds every spacing of the new set from
        the accepted command on, also from the refresh before it
      - none
+   * - init_wait_locked
+     - tPD and tCSR of 240 clocks, ``idle_pd`` 40 and ``idle_sr`` 300, and
+       a RUN_INIT written just after PDE and again just after SRE. Before
+       the bus leaves the state, a second RUN_INIT, LOAD_TIMING and ARM are
+       refused with code 1, and writes of T_REFI, INIT_LEN and three init
+       table words complete with PSLVERR, leave their words and CMD_ERROR
+       as they were, and do not change the table that the device model
+       sees played. STATE.INIT_BUSY reads 1 in every read from the RUN_INIT
+       access phase + 2 to the table end + 1, IRQ_STATUS.INIT_DONE reads 1
+       from the table end + 2 only, ``irq`` rises in that cycle, and
+       LOAD_TIMING is accepted after the table
+     - none
+   * - load_timing_repeat
+     - tREFI 2000 and REFab refresh. LOAD_TIMING of the unchanged set and of
+       a set with a longer tREFI alone, each written just after a REFab with
+       8 reads waiting and just after a PDE with 4 reads that wake the bus,
+       and two runs of 8 LOAD_TIMING commands back to back on the APB with
+       12 reads in flight, one of them just after a REFab. No device model
+       flag, every read returns its line, and the device sees one RD for
+       every read. It runs on both builds
+     - none
    * - update_every_cycle_refresh
      - ``refresh_limit`` 2 and ``ctrlupd_interval`` 1, for 20,000 cycles of
        capture at 0.3 record a cycle with a host request every 30 cycles

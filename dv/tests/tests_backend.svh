@@ -18,6 +18,8 @@
 `include "backend/power_spacing_cases.svh"
 `include "backend/load_timing_cases.svh"
 `include "backend/schedule_rule_cases.svh"
+`include "backend/init_wait_cases.svh"
+`include "backend/load_timing_repeat.svh"
 
   `EPH_TEST(model_selftest)
   `EPH_TEST(register_smoke)
@@ -60,3 +62,5 @@
   `EPH_TEST(load_timing_retime)
   `EPH_TEST(batch_read_row_wait)
   `EPH_TEST(urgent_owner_long_wait)
+  `EPH_TEST(init_wait_locked)
+  `EPH_TEST(load_timing_repeat)
