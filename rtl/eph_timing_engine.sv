@@ -905,6 +905,10 @@ module eph_timing_engine
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (pde_fire || pdx_fire || sre_fire || srx_fire) |-> !col_ok);
 
+  eph_timing_quiet_while_retiming :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      retiming |-> !col_ok && !row_ok && any_look == '0);
+
   eph_timing_no_slot_overlap :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       col_ok && row_ok |-> row_slot != col_slot && {1'b0, row_slot} != {1'b0, col_slot} + 3'd1 &&

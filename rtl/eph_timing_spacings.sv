@@ -178,16 +178,24 @@ module eph_timing_spacings
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   /* verilator lint_off SYNCASYNCNET */
-  eph_timing_retime_flush_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) retime_flush |-> retiming);
+  // the hold covers the pulse cycle and the two after it, and a later pulse starts it again
+  logic [1:0] pulse_history;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pulse_history <= '0;
+    else pulse_history <= {pulse_history[0], timing_new};
+  end
+
+  eph_timing_retime_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      retiming == (timing_new || pulse_history != '0));
+
+  eph_timing_retime_flush_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      retime_flush == (!timing_new && pulse_history == 2'b10));
 
   eph_timing_retime_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       retime_count <= 2'(RetimeSteps));
-
-  eph_timing_retime_ends :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      retime_flush |=> retime_count == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
