@@ -6,6 +6,7 @@ module eph_timing_formal
     input logic clk,
     input logic flush,
     input logic long_set,
+    input logic timing_new,
     input logic col_valid,
     input logic col_write,
     input logic [BankBits-1:0] col_bank,
@@ -95,11 +96,11 @@ module eph_timing_formal
   eph_timing_t timing;
   assign timing = long_set ? Long : Small;
 
-  // the register unit's pulse of a newly applied set, from a change of the set
+  // The pulse of a newly applied set is high in the first cycle of every change of the set, and
+  // may also come with an unchanged set, as a LOAD_TIMING of the same values gives it.
   logic long_set_q;
-  logic timing_new;
   always_ff @(posedge clk) long_set_q <= long_set;
-  assign timing_new = long_set != long_set_q;
+  always_comb assume (timing_new || long_set == long_set_q);
 
   // spacings of the working set
   distance_t trcd;
@@ -372,6 +373,19 @@ module eph_timing_formal
   eph_timing_entry_after_refab :
   assert property (@(posedge clk)
       !rst_n || !entry_fire || since_refab[row_rank] + row_offset >= trfc);
+
+  // nothing placed or ready in the cycle of a new set's pulse and the two after it
+  logic [1:0] pulse_history;
+  always_ff @(posedge clk) begin
+    if (!rst_n) pulse_history <= '0;
+    else pulse_history <= {pulse_history[0], timing_new};
+  end
+
+  eph_timing_retime_quiet :
+  assert property (@(posedge clk)
+      !rst_n || !(timing_new || (|pulse_history)) ||
+      !(col_ok || row_ok || (|{act_look, pre_look, rd_look, wr_look, trcd_look, refsb_look,
+                               refab_look, preab_look, pde_look, sre_look, pdx_look, srx_look})));
 
   // per rank: power states, refresh before power entry, and readiness at the end of the window
   for (genvar rank = 0; rank < MaxRanks; rank++) begin : g_rank
