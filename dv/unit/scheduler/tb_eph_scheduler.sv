@@ -24,11 +24,9 @@ module tb_eph_scheduler;
   always #0.8335 clk = ~clk;
 
   eph_timing_t timing;
-  // the register unit's pulse of a newly applied set, taken here from a change of the set
-  eph_timing_t timing_q;
+  // the reset set stays applied, so no LOAD_TIMING pulse comes
   logic timing_new;
-  always_ff @(posedge clk) timing_q <= timing;
-  assign timing_new = rst_n && timing != timing_q;
+  assign timing_new = 1'b0;
   eph_policy_t policy;
   logic hold;
   logic quiet;

@@ -12,12 +12,22 @@ module tb_eph_timing;
     forever #5 clk = ~clk;
   end
 
+  // applied set and its pulse, as the settings register gives them on LOAD_TIMING
   eph_timing_t timing;
-  // the register unit's pulse of a newly applied set, taken here from a change of the set
-  eph_timing_t timing_q;
+  eph_timing_t staged;
+  logic load = 1'b0;
   logic timing_new;
-  always_ff @(posedge clk) timing_q <= timing;
-  assign timing_new = rst_n && timing != timing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing <= EphTimingDdr5_4800;
+      timing_new <= 1'b0;
+    end else begin
+      timing_new <= load;
+      if (load) timing <= staged;
+    end
+  end
+
   logic flush = 1'b0;
   logic col_valid = 1'b0;
   logic col_write = 1'b0;
@@ -88,6 +98,29 @@ module tb_eph_timing;
     else cycle <= cycle + 1;
   end
 
+  // nothing placed or ready in the cycle of a LOAD_TIMING pulse and the two after it
+  int quiet_cycles;
+
+  initial begin
+    int quiet_left;
+    quiet_left   = 0;
+    quiet_cycles = 0;
+    forever begin
+      @(negedge clk);
+      #2;
+      if (rst_n && (timing_new || quiet_left > 0)) begin
+        if (col_ok != '0 || row_ok != '0 || {act_look, pre_look, rd_look, wr_look, trcd_look,
+                                             refsb_look, refab_look, preab_look, pde_look,
+                                             sre_look, pdx_look, srx_look} != '0) begin
+          $fatal(1, "placed or ready in cycle %0d of a re-time", 3 - quiet_left);
+        end
+        quiet_cycles++;
+      end
+      if (timing_new) quiet_left = 2;
+      else if (quiet_left > 0) quiet_left--;
+    end
+  end
+
   function automatic longint longest(input longint values[]);
     longint result = 0;
     foreach (values[i]) if (values[i] > result) result = values[i];
@@ -143,10 +176,11 @@ module tb_eph_timing;
       #1;
       for (int engine = 0; engine < Engines; engine++) begin
         if (first_look[engine] < 0 && look_of(engine, cmd, bank)) first_look[engine] = cycle;
-        if ((rd_look[engine] & ~trcd_look[engine]) != '0) $fatal(1, "%s: RD ready before tRCD", what);
+        if ((rd_look[engine] & ~trcd_look[engine]) != '0)
+          $fatal(1, "%s: RD ready before tRCD", what);
       end
       placed = column ? col_ok[0] : row_ok[0];
-      slot = column ? col_slot[0] : row_slot[0];
+      slot   = column ? col_slot[0] : row_slot[0];
       if (col_ok[1] != col_ok[0] || row_ok[1] != row_ok[0] ||
           (col_ok[0] && col_slot[1] != col_slot[0]) || (row_ok[0] && row_slot[1] != row_slot[0]))
         $fatal(1, "%s: the engines place differently", what);
@@ -199,8 +233,17 @@ module tb_eph_timing;
   longint pd_exit_gap;
   longint sr_exit_gap;
 
+  // DRAM clock of slot 3 of the cycle in which the last load re-times the engine
+  longint retime_clock;
+
+  // LOAD_TIMING of a set, one cycle before it applies
   task automatic take_set(input eph_timing_t t);
-    timing = t;
+    @(negedge clk);
+    staged = t;
+    load = 1'b1;
+    retime_clock = (cycle + 4) * longint'(DfiPhases) + longint'(DfiPhases) - 1;
+    @(negedge clk);
+    load = 1'b0;
     tcl = longint'(t.tcl);
     tcwl = longint'(t.tcwl);
     trcd = longint'(t.trcd);
@@ -257,8 +300,8 @@ module tb_eph_timing;
     longint clock;
     place(lead, base + lead_bank, 0, "", clock);
     stay(entry_cmd, clock + lead_spacing, what, clock);
-    place(next, base + next_bank, clock + (entry_cmd == CmdPde ? txp : txs),
-          {what, " after the exit"}, clock);
+    place(next, base + next_bank, clock + (entry_cmd == CmdPde ? txp : txs), {
+          what, " after the exit"}, clock);
     idle(IdleCycles);
   endtask
 
@@ -300,13 +343,22 @@ module tb_eph_timing;
 
     take_set(t);
     base = rank * RankBanks;
-    after_flush(CmdAct, 5, longest('{trc, trp, trfc, trfcsb, trrd_l, trrd_s, trefsbrd, tfaw}),
-                {name, ", ACT after flush"}, clock);
-    after_flush(CmdRd, 7, longest('{trcd, tccd_s, tccd_l, tcwl + burst + twtr_l,
-                                    tcwl + burst + twtr_s, rank_rd_rd, rank_wr_rd}),
-                {name, ", RD after flush"}, clock);
-    after_flush(CmdWr, 7, longest('{trcd, tccd_s, tccd_l, tccd_l_wr, tcl + 10 - tcwl, rank_wr_wr,
-                                    rank_rd_wr}), {name, ", WR after flush"}, clock);
+    after_flush(CmdAct, 5, longest('{trc, trp, trfc, trfcsb, trrd_l, trrd_s, trefsbrd, tfaw}), {
+                name, ", ACT after flush"}, clock);
+    after_flush(CmdRd, 7, longest(
+                '{
+                    trcd,
+                    tccd_s,
+                    tccd_l,
+                    tcwl + burst + twtr_l,
+                    tcwl + burst + twtr_s,
+                    rank_rd_rd,
+                    rank_wr_rd
+                }
+                ), {name, ", RD after flush"}, clock);
+    after_flush(CmdWr, 7, longest(
+                '{trcd, tccd_s, tccd_l, tccd_l_wr, tcl + 10 - tcwl, rank_wr_wr, rank_rd_wr}), {
+                name, ", WR after flush"}, clock);
     after_flush(CmdPre, 3, longest('{tras, trtp, write_to_pre}), {name, ", PRE after flush"},
                 clock);
     after_flush(CmdRefab, 0, longest('{trc, trp, trfc, trfcsb}), {name, ", REFab after flush"},
@@ -389,14 +441,20 @@ module tb_eph_timing;
             slotted.tras = 8'(76 + slot);
             take_set(slotted);
             other_bank = ((rank + other) % MaxRanks) * RankBanks + 10;
-            what = $sformatf("%s of rank %0d from slot %0d, %s of rank %0d", kinds[lead].name(),
-                             rank, slot, kinds[next].name(), (rank + other) % MaxRanks);
+            what = $sformatf(
+                "%s of rank %0d from slot %0d, %s of rank %0d",
+                kinds[lead].name(),
+                rank,
+                slot,
+                kinds[next].name(),
+                (rank + other) % MaxRanks
+            );
             idle(IdleCycles);
             place(CmdAct, other_bank, 0, "", clock);
             idle(IdleCycles);
             place(CmdAct, base + 5, FirstSlot, {what, ": ACT"}, clock_of_act);
-            row_pair(kinds[lead], BankBits'(base + 5), kinds[next], BankBits'(other_bank), what, first,
-                     clock);
+            row_pair(kinds[lead], BankBits'(base + 5), kinds[next], BankBits'(other_bank), what,
+                     first, clock);
             if (first != clock_of_act + tras) begin
               $fatal(1, "%s: first placed at clock %0d, expected %0d", what, first,
                      clock_of_act + tras);
@@ -414,6 +472,22 @@ module tb_eph_timing;
     idle(IdleCycles);
   endtask
 
+  // the reset set with the ranks of the build, and the same with a shorter refresh
+  function automatic eph_timing_t build_set();
+    eph_timing_t t;
+    t = EphTimingDdr5_4800;
+    t.two_ranks = MaxRanks > 1;
+    return t;
+  endfunction
+
+  function automatic eph_timing_t short_refresh_set();
+    eph_timing_t t;
+    t = build_set();
+    t.trfc = 10'd298;
+    t.trfcsb = 10'd186;
+    return t;
+  endfunction
+
   // A new set governs the spacings of earlier commands, both those still running and those that
   // ran out under the old set.
   task automatic new_set(input int rank);
@@ -424,12 +498,8 @@ module tb_eph_timing;
     longint clock;
     eph_cmd_e followers[2];
     followers = '{CmdRefab, CmdPde};
-    short_set = EphTimingDdr5_4800;
-    short_set.two_ranks = MaxRanks > 1;
-    short_set.trfc = 10'd298;
-    short_set.trfcsb = 10'd186;
-    long_set = EphTimingDdr5_4800;
-    long_set.two_ranks = MaxRanks > 1;
+    short_set = short_refresh_set();
+    long_set = build_set();
     long_set.tpd = 8'd61;
     long_set.txp = 8'd57;
     base = rank * RankBanks;
@@ -470,6 +540,151 @@ module tb_eph_timing;
     idle(IdleCycles);
   endtask
 
+  // the first clock of a command after a re-time, from its own spacings and the power hold
+  function automatic longint after_retime(input longint spacings[]);
+    return retime_clock + longest('{longest(spacings), txp, txs, tcpded});
+  endfunction
+
+  // REFab, or PDE or SRE and the exit from it
+  task automatic follow(input eph_cmd_e cmd, input longint expected, input string what,
+                        output longint clock);
+    longint entry;
+    place(cmd, base, expected, what, clock);
+    entry = clock;
+    if (cmd == CmdPde) place(CmdPdx, base, entry + pd_exit_gap, {what, ", PDX"}, clock);
+    if (cmd == CmdSre) place(CmdSrx, base, entry + sr_exit_gap, {what, ", SRX"}, clock);
+    clock = entry;
+  endtask
+
+  // LOAD_TIMING 0 to 120 cycles after a REFab, PDE or SRE, of the other set or of the same one;
+  // every later command keeps the spacings of the set applied last
+  task automatic reload_after_lead(input int rank);
+    eph_timing_t sets[2];
+    eph_cmd_e leads[3];
+    eph_cmd_e followers[3];
+    int pairs[4][2];
+    sets = '{short_refresh_set(), build_set()};
+    leads = '{CmdRefab, CmdPde, CmdSre};
+    followers = '{CmdRefab, CmdPde, CmdSre};
+    pairs = '{'{0, 1}, '{1, 0}, '{0, 0}, '{1, 1}};
+    base = rank * RankBanks;
+    for (int wait_cycles = 0; wait_cycles <= 120; wait_cycles++) begin
+      foreach (pairs[pair]) begin
+        foreach (leads[lead]) begin
+          foreach (followers[follower]) begin
+            string  what;
+            longint lead_clock;
+            longint exit_clock;
+            longint clock;
+            what = $sformatf(
+                "set %0d to %0d, %0d cycles after %s, %s",
+                pairs[pair][0],
+                pairs[pair][1],
+                wait_cycles,
+                leads[lead].name(),
+                followers[follower].name()
+            );
+            take_set(sets[pairs[pair][0]]);
+            idle(IdleCycles);
+            place(leads[lead], base, 0, "", lead_clock);
+            idle(wait_cycles);
+            take_set(sets[pairs[pair][1]]);
+            if (leads[lead] == CmdRefab) begin
+              longint gap;
+              if (followers[follower] == CmdRefab) gap = longest('{trc, trp, trfc, trfcsb});
+              else gap = longest('{trp, write_to_pre, trfc, trfcsb});
+              follow(followers[follower], after_retime('{gap}), what, clock);
+              if (clock - lead_clock < trfc) begin
+                $fatal(1, "%s: %0d clocks after the REFab, tRFC %0d", what, clock - lead_clock,
+                       trfc);
+              end
+            end else begin
+              logic power_down;
+              eph_cmd_e exit_cmd;
+              longint exit_gap;
+              power_down = leads[lead] == CmdPde;
+              exit_cmd   = power_down ? CmdPdx : CmdSrx;
+              exit_gap   = power_down ? tpd : tcsr;
+              place(exit_cmd, base, after_retime('{exit_gap}), {what, ", exit"}, exit_clock);
+              if (exit_clock - lead_clock < (power_down ? pd_exit_gap : sr_exit_gap)) begin
+                $fatal(1, "%s: exit %0d clocks after the entry", what, exit_clock - lead_clock);
+              end
+              follow(followers[follower], exit_clock + (power_down ? txp : txs), what, clock);
+            end
+          end
+        end
+      end
+    end
+    idle(IdleCycles);
+  endtask
+
+  // LOAD_TIMING of the applied set, or of one with only tREFI changed, while a spacing runs
+  task automatic reload_same(input int rank);
+    eph_timing_t applied;
+    eph_timing_t refresh_interval;
+    longint clock;
+    longint lead_clock;
+    longint read_gap;
+    longint burst = longint'(BurstPhases);
+    applied = build_set();
+    refresh_interval = applied;
+    refresh_interval.trefi = 16'd3900;
+    base = rank * RankBanks;
+
+    // a write's recovery and a read's spacings
+    take_set(applied);
+    idle(IdleCycles);
+    place(CmdAct, base + 6, 0, "", clock);
+    place(CmdWr, base + 6, clock + trcd, "same set: WR", lead_clock);
+    take_set(applied);
+    place(CmdPre, base + 6, after_retime('{tras, trtp, write_to_pre}), "same set: PRE after WR",
+          clock);
+    if (clock - lead_clock < write_to_pre) $fatal(1, "same set: PRE before write recovery");
+    idle(IdleCycles);
+    place(CmdAct, base + 6, 0, "", clock);
+    take_set(refresh_interval);
+    read_gap = longest('{trcd, tccd_s, tccd_l, tcwl + burst + twtr_l, tcwl + burst + twtr_s});
+    read_gap = longest('{read_gap, rank_rd_rd, rank_wr_rd});
+    place(CmdRd, base + 6, after_retime('{read_gap}), "tREFI only: RD after ACT", clock);
+    place(CmdPre, base + 6, 0, "", clock);
+    idle(IdleCycles);
+
+    // the hold after a self-refresh exit
+    place(CmdSre, base, 0, "", clock);
+    place(CmdSrx, base, clock + sr_exit_gap, "same set: SRX", lead_clock);
+    take_set(refresh_interval);
+    place(CmdAct, base + 1, after_retime('{trc, trp, trfc, trfcsb, trrd_l, trrd_s, trefsbrd, tfaw}),
+          "tREFI only: ACT after SRX", clock);
+    if (clock - lead_clock < txs) $fatal(1, "tREFI only: ACT before tXS");
+    place(CmdPre, base + 1, 0, "", clock);
+    idle(IdleCycles);
+  endtask
+
+  // two loads two cycles apart: the second starts the re-time again and its set is loaded
+  task automatic reload_twice(input int rank);
+    eph_timing_t first_set;
+    eph_timing_t second_set;
+    longint refresh;
+    longint clock;
+    first_set = build_set();
+    first_set.trfc = 10'd500;
+    first_set.txs = 10'd900;
+    second_set = short_refresh_set();
+    base = rank * RankBanks;
+    take_set(second_set);
+    idle(IdleCycles);
+    place(CmdRefab, base, 0, "", refresh);
+    @(negedge clk);
+    staged = first_set;
+    load   = 1'b1;
+    @(negedge clk);
+    load = 1'b0;
+    take_set(second_set);
+    place(CmdRefab, base, after_retime('{trc, trp, trfc, trfcsb}), "two loads: REFab", clock);
+    if (clock - refresh < trfc) $fatal(1, "two loads: REFab before tRFC");
+    idle(IdleCycles);
+  endtask
+
   // two ranks present: each rank alone, then the commands between them
   task automatic run_ranks();
     eph_timing_t both;
@@ -484,10 +699,13 @@ module tb_eph_timing;
     run_set(both, "rank 0 beside rank 1", 0);
     precharge_pairs(1);
     new_set(1);
+    reload_same(1);
+    reload_twice(1);
+    reload_after_lead(1);
 
     // each spacing from each slot, both ways; tRCD sets the slot of the first command
     for (int lead = 0; lead < MaxRanks; lead++) begin
-      for (int from = 0; from < 2; from++) begin
+      for (int from = 0; from < 2; from ++) begin
         for (int to = 0; to < 2; to++) begin
           for (int slot = 0; slot < DfiPhases; slot++) begin
             eph_timing_t slotted;
@@ -499,14 +717,18 @@ module tb_eph_timing;
             take_set(slotted);
             lead_bank = lead * RankBanks + 9;
             other_bank = (1 - lead) * RankBanks + 9;
-            what = $sformatf("%s of rank %0d, %s of the other from slot %0d", kinds[from].name(),
-                             lead, kinds[to].name(), slot);
+            what = $sformatf(
+                "%s of rank %0d, %s of the other from slot %0d",
+                kinds[from].name(),
+                lead,
+                kinds[to].name(),
+                slot
+            );
             if (kinds[from] == CmdRd) spacing = kinds[to] == CmdRd ? rank_rd_rd : rank_rd_wr;
             else spacing = kinds[to] == CmdRd ? rank_wr_rd : rank_wr_wr;
             idle(IdleCycles);
             place(CmdAct, other_bank, FirstSlot, {what, ": first ACT"}, clock);
-            place(CmdAct, lead_bank, FirstSlot, {what, ": ACT beside the other rank's ACT"},
-                  clock);
+            place(CmdAct, lead_bank, FirstSlot, {what, ": ACT beside the other rank's ACT"}, clock);
             place(kinds[from], lead_bank, clock + trcd, {what, ": first"}, first);
             place(kinds[to], other_bank, first + spacing, what, clock);
           end
@@ -555,9 +777,8 @@ module tb_eph_timing;
     eph_timing_t slow_exit;
     eph_timing_t rank_read;
     longint clock;
-    rst_n = 1'b0;
+    rst_n  = 1'b0;
     checks = 0;
-    timing = EphTimingDdr5_4800;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -582,16 +803,25 @@ module tb_eph_timing;
     rank_read.twtr_s = 8'd31;
     take_set(rank_read);
     base = 0;
-    after_flush(CmdRd, 7, longest('{trcd, tccd_s, tccd_l, tcwl + longint'(BurstPhases) + twtr_l,
-                                   tcwl + longint'(BurstPhases) + twtr_s}),
-                "rank read set, RD after flush", clock);
+    after_flush(CmdRd, 7, longest(
+                '{
+                    trcd,
+                    tccd_s,
+                    tccd_l,
+                    tcwl + longint'(BurstPhases) + twtr_l,
+                    tcwl + longint'(BurstPhases) + twtr_s
+                }
+                ), "rank read set, RD after flush", clock);
 
     precharge_pairs(0);
     new_set(0);
+    reload_same(0);
+    reload_twice(0);
+    reload_after_lead(0);
 
     if (MaxRanks > 1) run_ranks();
 
-    $display("PASS: %0d placements checked", checks);
+    $display("PASS: %0d placements checked, %0d re-time cycles quiet", checks, quiet_cycles);
     $finish;
   end
 
