@@ -484,17 +484,11 @@ module eph_settings
   ) && $stable(
       scrub
   ));
-  eph_settings_new_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) load |=> timing_new);
   eph_settings_new_only_after_load :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !load |=> !timing_new);
-  // the timing engine sees every change of the set through the pulse
-  eph_settings_change_with_new :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$stable(
-      timing
-  ) |-> timing_new);
   eph_settings_write_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_en |-> hit);
+  // the timing engine sees every change of a spacing through the pulse
   eph_settings_new_on_change :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       timing_new == (spacing_fields(timing) != spacing_fields($past(timing))));

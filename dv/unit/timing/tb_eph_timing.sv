@@ -12,7 +12,8 @@ module tb_eph_timing;
     forever #5 clk = ~clk;
   end
 
-  // applied set and its pulse, as the settings register gives them on LOAD_TIMING
+  // Applied set and its pulse. The pulse comes with every load here, also of an unchanged set,
+  // where the settings register raises it only for changed spacings, so the engine is tried on both.
   eph_timing_t timing;
   eph_timing_t staged;
   logic load = 1'b0;
