@@ -1409,7 +1409,7 @@ controller updates, every command and reset, and found the faults below.
      - The settings register compares the staged set with the working set
        (tREFI and fgr_mode aside) every cycle, as it checks the staged set,
        and raises the pulse only for a load of a changed set.
-     - timing unit testbench; top-level LOAD_TIMING tests
+     - ``eph_settings_new_on_change``; load_timing_same_set
    * - T2
      - STATE.INIT_BUSY leaves out the wait. A RUN_INIT accepted in the
        cycle a controller update falls due waits for the update while
@@ -1417,14 +1417,16 @@ controller updates, every command and reset, and found the faults below.
      - medium
      - STATE.INIT_BUSY reads the waiting RUN_INIT too, from d = 2 after
        every accepted RUN_INIT.
-     - register control unit testbench; init_wait_locked
+     - register control and init player unit testbenches;
+       init_wait_locked
    * - T3
      - The ECC build's scrub starts a line while a RUN_INIT waits, in the
        update case above and in the cycle the bus wakes for it, although
        scrub lines start only while init is not running.
      - medium
      - The scrub takes the waiting RUN_INIT as init running.
-     - ECC top-level tests of RUN_INIT with the scrub on
+     - none: the scheduler is held through the update and the table, so
+       a line started in the wait shows at no port
    * - T4
      - The interface did not say that init running includes the wait, and
        still gave INIT_BUSY as high only while the table plays.

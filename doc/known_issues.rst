@@ -106,7 +106,17 @@ Failing tests and missed targets
        stopped after 22 and 35 minutes without an answer. Every unit's
        synthesized netlist was proved equal on both builds, and ``eph_dmc``
        was last proved equal with the rule off, on the revision before.
-       Naming the reset for the proof is the next setting to try.
+       Naming the reset for the proof gave no answer either (a third
+       setting, run on the RTL before the re-time pulse and the init lock
+       were finished). On a design of one synchronizer and a counter the
+       rule still found no partner for the synchronizer's last stage, and
+       the 32-bit ``eph_dmc`` proof ended undecided at its 45-minute budget
+       with 2,127 registers unpaired. Holding the reset input inactive
+       leaves clears that are not plain, and that job is refused. Paired
+       registers need a reference with no x, and the top's reference has
+       one where a FIFO of three entries (the AXI read FIFO) can address a
+       fourth entry that does not exist. The ECC build was not run with
+       these settings.
 
 Weaknesses found
 ----------------
@@ -435,14 +445,6 @@ Weaknesses found
      - ``dv/coverage.vlt`` leaves the testbench's own lines out of the
        coverage build, so that its C++ builds within the machine's memory.
        Cover point bins of the testbench are still counted.
-   * - RUN_INIT waiting for a power state to end
-     - A RUN_INIT accepted in power-down or self-refresh waits for the bus
-       with INIT_BUSY low, so until its table starts ARM, LOAD_TIMING, a
-       staging or table write and a second RUN_INIT are accepted. A table
-       changed in that gap plays as changed, and an ARM lets it play during
-       capture. This was found by reading the register and init RTL. No test
-       makes the case, and the refusal rows do not yet count a waiting
-       RUN_INIT as init running.
    * - short controller update intervals
      - A controller update is not started while the refresh debt is at
        ``refresh_limit``, so the debt stays within the limit at any
@@ -474,12 +476,21 @@ Weaknesses found
        no read enable for it, and the device model returns no MRR data, so
        a table MRR reads nothing back.
    * - re-timing on a new timing set
-     - The register unit exports no pulse for an accepted LOAD_TIMING, so
-       the timing engine keeps a copy of the working set (about 230 flops)
-       and re-times its timers when the set changes. A changed set holds
-       every command for three cycles and then for up to tXS + 3 clocks.
-       The engine's proof switches between two sets whose spacings are at
-       most 24 clocks, and does not cover the reset set's values.
+     - A LOAD_TIMING that changes a spacing holds every command for three
+       cycles and then for up to tXS + 3 clocks. The engine's proof takes
+       the settings register's pulse as a free input that comes with every
+       change of the set and may come without one, and switches between two
+       sets whose spacings are at most 24 clocks, so it does not cover the
+       reset set's values. In its sets and in the timing unit testbench's,
+       tXS outlasts every derived spacing, so a reload one cycle early
+       breaks no spacing there: the proof passes with it, and the unit
+       testbench finds it only by placing commands at exact clocks. The
+       scheduler's unit testbench applies no set.
+   * - tREFI changed at the top level
+     - The device model times the refresh interval in which tREFI changes
+       with the old value, so a shorter tREFI could draw a false early
+       refresh flag while the idle block pulls refreshes in. The top-level
+       LOAD_TIMING tests therefore only lengthen tREFI.
    * - tPPD at the top level
      - precharge_spacing found one pair of precharges one clock apart on
        seed 1 of the unmended RTL, so a change in the pick rhythm could hide
