@@ -49,56 +49,67 @@
     end
   end
 
-  // Host writes stream to row 40 of bank 0 in bank groups 0 to 3, and single reads go to new rows of the
-  // other bank groups. batch_count 1 forms a phase for each read, whose RD waits tRCD after the ACT while
-  // the writes are hits.
+  // Host writes open row 40 of bank 0 in bank groups 0 to 3 and leave the write queue empty. A read to a
+  // new row of another bank group and a read hit to row 40 then arrive, so W3 takes both into the batch,
+  // and the first one's RD waits tRCD after its ACT in Read while host writes sent just after the reads
+  // are row hits.
   task automatic test_batch_read_row_wait();
-    localparam int Reads = 24;
-    localparam int WritesInFlight = 6;
+    localparam int Trials = 24;
     eph_axi_txn reads[$];
     eph_axi_txn writes[$];
     eph_burst_addr_t read_lines[$];
-    bit running = 1;
     int column = 0;
+    // the writes arrive once W3 has taken the reads, so that they are hits through the read's wait
+    localparam int WriteDelay = 6;
 
     set_watchdog(200_000);
     cfg_timing = slow_row_timing();
-    cfg_policy.batch_count = 6'd1;
     bring_up();
     sr_watch = 1;
 
-    fork
-      while (running) begin
-        eph_burst_addr_t b = burst_of(column % 4, 0, 40, (column / 4) % 64, cfg_hash);
+    for (int i = 0; i < Trials; i++) begin
+      eph_burst_addr_t miss = burst_of(4 + i % 4, i % 4, 200 + i, $urandom_range(63), cfg_hash);
+      eph_burst_addr_t hit = burst_of(0, 0, 40, 32 + $urandom_range(31), cfg_hash);
+      eph_axi_txn opened[$];
+
+      // rows opened by writes that have left the queue
+      for (int g = 0; g < 4; g++) begin
+        eph_burst_addr_t b = burst_of(g, 0, 40, column % 32, cfg_hash);
         logic [LineBits-1:0] line = random_line();
         logic [LineBytes-1:0] strobes = random_strobes();
         eph_axi_txn t;
-        int open = 0;
-        foreach (writes[i]) if (!writes[i].done) open++;
-        if (open >= WritesInFlight) begin
-          @(posedge clk);
-          continue;
-        end
+        be_image[b] = merge_line(be_expected(b), line, strobes);
+        start_line_write($urandom_range(15), b, line, strobes, t);
+        writes.push_back(t);
+        opened.push_back(t);
+        column++;
+      end
+      foreach (opened[k]) wait_done(opened[k]);
+      wait_quiet(100);
+
+      for (int k = 0; k < 2; k++) begin
+        eph_burst_addr_t b = (k == 0) ? miss : hit;
+        eph_axi_txn t = u_axi.new_read($urandom_range(15), byte_of(b), 1);
+        void'(be_expected(b));
+        u_axi.start_read(t);
+        reads.push_back(t);
+        read_lines.push_back(b);
+      end
+      wait_cycles(WriteDelay);
+      for (int g = 0; g < 4; g++) begin
+        eph_burst_addr_t b = burst_of(g, 0, 40, column % 32, cfg_hash);
+        logic [LineBits-1:0] line = random_line();
+        logic [LineBytes-1:0] strobes = random_strobes();
+        eph_axi_txn t;
         be_image[b] = merge_line(be_expected(b), line, strobes);
         start_line_write($urandom_range(15), b, line, strobes, t);
         writes.push_back(t);
         column++;
-        wait_accepted(t);
       end
-      begin
-        for (int i = 0; i < Reads; i++) begin
-          eph_burst_addr_t b = burst_of(4 + i % 4, i % 4, 200 + i, $urandom_range(63), cfg_hash);
-          eph_axi_txn t = u_axi.new_read($urandom_range(15), byte_of(b), 1);
-          void'(be_expected(b));
-          u_axi.start_read(t);
-          reads.push_back(t);
-          read_lines.push_back(b);
-          wait_done(t, 4000);
-          wait_cycles(60 + $urandom_range(60));
-        end
-        running = 0;
-      end
-    join
+      foreach (reads[k]) wait_done(reads[k], 4000);
+      foreach (writes[k]) wait_done(writes[k], 4000);
+      wait_cycles(60 + $urandom_range(60));
+    end
     wait_quiet(400);
     sr_watch = 0;
 
@@ -179,3 +190,4 @@
     tb_check(first_bg == int'(map_burst(lines[0], cfg_hash).bg) && first_bank == int'(map_burst(lines[0], cfg_hash).bank),
              "the first ACT after the update is not the oldest request's");
   endtask
+
