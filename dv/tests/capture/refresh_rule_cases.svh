@@ -274,56 +274,75 @@
     end
   end
 
-  // by the device's debts, capture's index owes refresh_limit - 2 and every other index less
-  function automatic bit rr_two_short();
-    int debt;
-    if (rr_capture_index < 0) return 0;
-    debt = u_phy.u_device.debt[rr_capture_index];
-    if (debt != int'(cfg_policy.refresh_limit) - 2) return 0;
-    for (int k = 0; k < 4; k++)
-      if (k != rr_capture_index && u_phy.u_device.debt[k] >= debt) return 0;
-    return 1;
-  endfunction
+  // With wm_low 1 the update's phase is forced UpdateForce cycles after the request, and the scheduler is
+  // held 171 cycles later. read_headroom 64 leaves Forced as the only way to the REFsb of capture's index,
+  // due ForceLead cycles before a refresh interval boundary. Each update is therefore requested once
+  // capture's index is at the limit, so that the hold comes offset - 32 cycles after that REFsb's
+  // request, and the REFsb issues in the drain after the update's phase and holds every queued write for
+  // tRFCsb.
+  localparam int RrForceLead = 240;
 
-  // wm_high 31, wm_low 1 and phyupd_limit 2,506 under the zero-loss load, with an update every 3,000
-  // cycles. A REFsb of capture's index after the update's read phase holds the queued writes for tRFCsb.
-  // With wm_low 1 the update's own phase comes phyupd_limit - 203 cycles after the request, and below the
-  // limit capture's index gets no REFsb until the update ends. The request is therefore placed 280 to 370
-  // cycles before the boundary that takes capture's index to refresh_limit - 1, so that the index reaches
-  // the limit one interval later and its forced REFsb, due 240 cycles before the following boundary, falls
-  // in the drain after the update's phase.
   task automatic test_update_read_phase_idle();
-    localparam longint Cycles = 36_000;
+    localparam longint Cycles = 30_000;
+    localparam int UpdateLimit = 700;
+    localparam int Offsets[4] = '{150, 160, 165, 170};
     longint start;
 
     set_watchdog(Cycles + 200_000);
     cfg_policy.wm_high = 7'd31;
     cfg_policy.wm_low = 7'd1;
-    cfg_policy.phyupd_limit = 12'd2506;
+    cfg_policy.phyupd_limit = 12'(UpdateLimit);
+    cfg_policy.read_headroom = 7'd64;
     rr_start(ZeroLossSkew);
     rr_host_load(0);
     start = cycle;
     while (cycle - start < Cycles) begin
-      longint next_update;
-      int offset = 280 + 30 * (rr_updates % 4);
-      wait_cycles(3000);
-      next_update = cycle + 3000;
-      while (cycle < next_update && !(rr_two_short() && ls_next_tick(cycle) - cycle > offset)) @(posedge clk);
-      if (cycle < next_update) begin
-        longint tick = ls_next_tick(cycle);
-        while (cycle < tick - offset) @(posedge clk);
-      end
-      phy_update(RsUpdateHold, int'(cfg_policy.phyupd_limit));
+      int offset = Offsets[rr_updates % 4];
+      longint forced;
+
+      while (!(rr_capture_index >= 0 && u_phy.u_device.debt[rr_capture_index] >= int'(cfg_policy.refresh_limit) &&
+               ls_next_tick(cycle) - RrForceLead + offset - UpdateLimit > cycle + 2) && cycle - start < Cycles)
+        @(posedge clk);
+      if (cycle - start >= Cycles) break;
+      forced = ls_next_tick(cycle) - RrForceLead;
+      while (cycle < forced + offset - UpdateLimit) @(posedge clk);
+      phy_update(RsUpdateHold, UpdateLimit);
+      wait_cycles(100);
     end
-    rr_stop();
+    rr_stop_lossy();
     $display("update_read_phase_idle: %0d updates, %0d of them with a REFsb of capture's index while prepared, %0d idle runs past %0d cycles after an update's read phase with a REFsb of capture's index running and a read hit waiting, longest %0d",
              rr_updates, rr_update_refsb, rr_idle_runs, IdleBound, rr_idle_longest);
     cap_expect(rr_idle_runs > 0, "no REFsb of capture's index after an update's read phase left the bus idle with a read hit waiting");
   endtask
 
-  // age_cap 88 and capture_age_cap 84 (batch_time 64 to stay below age_cap) under the zero-loss load with
-  // host writes of four lines in a row, so that urgent host writes and capture writes past
-  // capture_age_cap issue together
+  // At the start of every read phase eight host writes arrive for one new row of a bank index, one in each
+  // bank group. They turn urgent in the phase and become ready hits one after another as their rows
+  // open, while capture writes past capture_age_cap issue between them.
+  task automatic rr_urgent_writes();
+    localparam int Lines = 8;
+    int phases = 0;
+    eph_sched_pkg::eph_mode_e mode_before = probe_mode;
+    while (rr_running) begin
+      @(posedge clk);
+      if (probe_mode == eph_sched_pkg::ModeRead && mode_before != eph_sched_pkg::ModeRead) begin
+        int row = 3000 + ++phases;
+        int bg = $urandom_range(BankGroups - 1);
+        int bank = $urandom_range(3);
+        for (int n = 0; n < Lines; n++) begin
+          eph_burst_addr_t b = burst_of((bg + n) % BankGroups, bank, row, n, cfg_hash);
+          logic [LineBits-1:0] line = random_line();
+          eph_axi_txn t;
+          rr_written[b] = line;
+          start_line_write($urandom_range(15), b, line, '1, t);
+          rr_writes.push_back(t);
+        end
+      end
+      mode_before = probe_mode;
+    end
+  endtask
+
+  // age_cap 88 and capture_age_cap 84 (batch_time 64 to stay below age_cap) under the zero-loss load,
+  // with the urgent host writes above
   task automatic test_urgent_capture_writes();
     localparam longint Cycles = 24_000;
     int urgent_writes = 0;
@@ -333,7 +352,10 @@
     cfg_policy.capture_age_cap = 12'd84;
     cfg_policy.batch_time = 16'd64;
     rr_start(ZeroLossSkew);
-    rr_host_load(96, 4);
+    rr_host_load(0);
+    fork
+      rr_urgent_writes();
+    join_none
     wait_cycles(int'(Cycles));
     rr_stop_lossy();
 
