@@ -79,20 +79,16 @@ Failing tests and missed targets
        REFsb of capture's index comes from Forced, which the host read
        bound leaves out, so the specification claims no bound for it.
 
-   * - update_read_phase_idle
-     - The test aims PHY updates so that the forced REFsb of capture's index
-       falls in the drain after the update's own read phase, where it holds
-       every queued write for tRFCsb while read hits wait. Below the limit
-       no REFsb of that index is requested from the update's request until
-       it ends, so the forced request is the only way into that case. On
-       seeds 1 to 3 none of its six updates made it, so it fails on its
-       case count. No check of the block's behaviour failed.
    * - ecc_prep_empty_batch
-     - The test needs a Prep phase whose batch is empty when it shows. With
-       host reads, full and partial writes and the scrub, no such phase
-       formed in 21,503 cycles on seeds 1 and 2, so it fails on its case
-       count. The scheduler unit testbench makes the case and checks the
-       return to Write.
+     - The test needs a Prep phase whose batch is empty when its bits show.
+       With host reads, full and partial writes and the scrub, no such
+       phase formed in 21,503 cycles on seeds 1 and 2, so it fails on its
+       case count. In Write no RD takes a batch read, so the batch can only
+       empty when a refresh request that keeps reads out of batches, for
+       the one bank index that holds every batch read, is raised in the P1
+       cycle or the next. The test's reads cover every index. The
+       scheduler unit testbench makes the case and checks the return to
+       Write.
 
    * - whole-design equivalence with the pulse rule
      - ``make equiv`` runs ``eph_dmc`` with the pulse rule on and plain
@@ -497,18 +493,17 @@ Weaknesses found
        the fault from it. zero_loss_short and update_on_capture_refresh
        also found it. tPPD is checked per rank only by the timing engine's
        unit testbench and proof, because the device model has no rank.
-   * - review cases made in the unit testbench alone
-     - The idle bound cases after an update's read phase and of a batch
-       read waiting for tRCD, and the urgent bound across non-owner
-       requests, were not made at the top level. batch_read_row_wait and
-       urgent_capture_writes, written for them, passed on the unmended RTL.
-       The scheduler unit testbench makes the first two and the empty Prep
-       batch, and fails on the unmended RTL.
+   * - review case made in the unit testbench alone
+     - The empty Prep batch was not made at the top level, and
+       ecc_prep_empty_batch fails on its case count. The scheduler unit
+       testbench makes it and fails on the unmended RTL.
    * - losses at settings outside the zero-loss load
-     - near_late_other_refresh (tREFI 1,509 clocks, ``refresh_limit`` 2)
-       lost 8,937 records and urgent_capture_writes (``age_cap`` 88) 3,134
-       on seed 1. Zero loss is stated for the reset values only, so both
-       tests check the buffer image only when no record was lost.
+     - On seed 1 near_late_other_refresh (tREFI 1,509 clocks,
+       ``refresh_limit`` 2) lost 8,937 records, urgent_capture_writes
+       (``age_cap`` 88) 9,552 and update_read_phase_idle (``read_headroom``
+       64, ``phyupd_limit`` 700) 28. Zero loss is stated for the reset
+       values only, so these tests check the buffer image only when no
+       record was lost.
 
 Features not yet built
 ----------------------

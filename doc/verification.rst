@@ -531,10 +531,13 @@ listed in the known issues.
        the reference model
      - none
    * - batch_read_row_wait
-     - tRC 255 clocks with tRCD and tRAS 216, and ``batch_count`` 1, host
-       writes streaming to open rows of bank groups 0 to 3 and single reads
-       to new rows of the others: no assertion fires while a Read phase
-       waits for its read's row with writes queued, every read returns the
+     - tRC 255 clocks with tRCD and tRAS 216, and ``batch_count`` 1. Each
+       of 24 trials opens row 40 in bank groups 0 to 3 with writes that
+       leave the queue, then sends a read to a new row of another bank
+       group and a read hit to row 40, which W3 takes into one batch, and
+       six cycles later host writes to the open rows. The first read's RD
+       waits tRCD after its ACT in Read while those writes are hits. No
+       assertion fires (the idle bound included), every read returns the
        DRAM line and every write lands. Fails unless a Read phase was idle
        25 cycles with writes queued
      - Read phase idle for tRCD
@@ -548,30 +551,33 @@ listed in the known issues.
        data is correct
      - urgent owner past 4,095 cycles
    * - update_read_phase_idle
-     - ``wm_high`` 31, ``wm_low`` 1, ``phyupd_limit`` 2,506, the zero-loss
-       streams, a host read every 16 cycles and an update of 128 cycles at
-       least 3,000 cycles after the last, for 36,000 cycles. Within 3,000
-       more cycles the update waits for capture's index to be the only one
-       left in the round at ``refresh_limit`` - 2, and is then requested
-       280 to 370 cycles (in steps of 30) before the boundary that takes
-       the index to ``refresh_limit`` - 1. The index reaches the limit
-       during the update, and its forced REFsb falls in the drain after
-       the update's own phase, which ``wm_low`` 1 puts 2,303 cycles after
-       the request. No assertion fires (the idle bound included), no
-       loss, exact order, every read correct. Fails unless the DFI carried
-       no command for more than 24 cycles, with the scheduler not held
-       (``hold``), within tRFCsb of a REFsb of capture's index issued after
-       an update's read phase (during the update or at most 256 cycles
-       after it), while a host read waited on an open row of its own
+     - ``read_headroom`` 64, so that the REFsb of capture's index comes
+       only from Forced, ``phyupd_limit`` 700, ``wm_high`` 31 and
+       ``wm_low`` 1, the zero-loss streams and a host read every 16
+       cycles, for about 36,600 cycles. Each update of 128 cycles is
+       requested once capture's index is at the limit, timed so that its
+       quiesce comes 118 to 138 cycles after the forced request, and the
+       forced REFsb then falls in the drain after the update's own read
+       phase. No assertion fires (the idle bound included), every read is
+       correct, and the buffer image is checked only when no record was
+       lost, because no zero-loss bound is stated for these values. Fails
+       unless the DFI carried no command for more than 24 cycles, with the
+       scheduler not held (``hold``), within tRFCsb of a REFsb of
+       capture's index issued after an update's read phase, while a host
+       read waited on an open row of its own
      - update's phase followed by capture's REFsb and an idle bus
    * - urgent_capture_writes
      - ``age_cap`` 88, ``capture_age_cap`` 84 and ``batch_time`` 64, the
-       zero-loss streams, a host read every 16 cycles and a host write of
-       four full or partial lines every 96, for 24,000 cycles: no assertion
-       fires, and reads and written lines are correct. No zero-loss bound
-       is stated for these values, so LOSS_TOTAL is printed and the buffer
-       image is checked only when it is 0. Fails unless a host write issued
-       after waiting ``age_cap`` cycles
+       zero-loss streams and a host read every 16 cycles. At the start of
+       every read phase eight full-line host writes go to one new row of a
+       bank index, one in each bank group, so that they turn urgent during
+       the phase and become ready hits one after another while capture
+       writes past ``capture_age_cap`` issue between them. No assertion
+       fires (the urgent bound included), and reads and written lines are
+       correct. No zero-loss bound is stated for these values, so
+       LOSS_TOTAL is printed and the buffer image is checked only when it
+       is 0. Fails unless a host write issued after waiting ``age_cap``
+       cycles
      - urgent host writes among capture writes
    * - capture_refresh_update_prepare
      - the zero-loss streams with skews up to 256, a host read every 16
