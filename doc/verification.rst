@@ -504,6 +504,23 @@ listed in the known issues.
        flag, every read returns its line, and the device sees one RD for
        every read. It runs on both builds
      - none
+   * - load_timing_same_set
+     - host requests every 8 to 24 cycles for 20,000 cycles, while
+       LOAD_TIMING of the unchanged reset set is written every 100 to 170
+       cycles, and for the second half of a set that differs only in a
+       longer tREFI. The requests are reads, and a third of them are
+       full-line writes after every second load of the first 2,000 cycles
+       of each half, because LOAD_TIMING waits for WRITES_BUSY to fall and
+       a write held by a re-time would free the bus. No device model
+       flag, every read returns its line within 1,024 cycles of its AR,
+       and the REFab and REFsb paid to each bank index stay within
+       ``refresh_limit`` of the tREFI ticks since the init table, with the
+       interval count kept across the change. Then 8 LOAD_TIMING commands
+       170 cycles apart alternate tRFC 400 and 384, each of which re-times:
+       no device model flag and every read completes, and their largest
+       latency is printed with no bound, because the bus is held through
+       the run. It runs on both builds
+     - none
    * - update_every_cycle_refresh
      - ``refresh_limit`` 2 and ``ctrlupd_interval`` 1, for 20,000 cycles of
        capture at 0.3 record a cycle with a host request every 30 cycles

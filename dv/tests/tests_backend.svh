@@ -20,6 +20,7 @@
 `include "backend/schedule_rule_cases.svh"
 `include "backend/init_wait_cases.svh"
 `include "backend/load_timing_repeat.svh"
+`include "backend/load_timing_same_set.svh"
 
   `EPH_TEST(model_selftest)
   `EPH_TEST(register_smoke)
@@ -64,3 +65,4 @@
   `EPH_TEST(urgent_owner_long_wait)
   `EPH_TEST(init_wait_locked)
   `EPH_TEST(load_timing_repeat)
+  `EPH_TEST(load_timing_same_set)
