@@ -482,6 +482,14 @@ Weaknesses found
        breaks no spacing there: the proof passes with it, and the unit
        testbench finds it only by placing commands at exact clocks. The
        scheduler's unit testbench applies no set.
+   * - LOAD_TIMING of changed sets in quick succession
+     - Every LOAD_TIMING that changes a spacing holds the bus for up to
+       tXS + 3 clocks (about 186 cycles with the reset set), and nothing
+       bounds how often firmware may issue one. In load_timing_same_set a
+       changed set every 170 cycles held the bus through the whole run
+       (worst read 1,507 cycles), and a faster rate starves refresh.
+       Firmware must space such loads well apart. An unchanged set, or one
+       that changes only tREFI or the refresh mode, holds nothing.
    * - tREFI changed at the top level
      - The device model times the refresh interval in which tREFI changes
        with the old value, so a shorter tREFI could draw a false early
