@@ -90,6 +90,15 @@ Failing tests and missed targets
        scheduler unit testbench makes the case and checks the return to
        Write.
 
+   * - CI time
+     - The requirements aim CI at half an hour. ``.ci/run`` on a clean
+       clone of this revision took 30 minutes 12 seconds at eight jobs,
+       with other jobs on the machine for its first seven minutes. The
+       revision before last took 18 minutes 52 seconds on the same
+       machine. This revision adds three top-level tests (five runs over
+       both lists) and makes three longer, update_read_phase_idle and
+       urgent_capture_writes taking 75 to 87 s each on a loaded machine.
+
    * - whole-design equivalence with the pulse rule
      - ``make equiv`` runs ``eph_dmc`` with the pulse rule on and plain
        controls for the clears of the reset synchronizer. It gave no answer
@@ -372,9 +381,9 @@ Weaknesses found
        or more and lost none.
    * - ECC zero-loss margin and upsets
      - ecc_zero_loss keeps every read within 1,024 cycles on seeds 1 to 10.
-       On the final RTL the maxima were 933 cycles on seed 1 (``make
-       test-ecc``) and 694, 716, 780, 865, 778, 932, 813, 845 and 826 cycles
-       on seeds 2 to 10 (``make test-long-ecc``), against 925 on seed 1 of
+       On the final RTL the maxima were 812 cycles on seed 1 (``make
+       test-ecc``) and 774, 861, 798, 856, 790, 730, 756, 740 and 797 cycles
+       on seeds 2 to 10 (``make test-long-ecc``), against 864 on seed 1 of
        the 32-bit build. Its upsets are transient inversions on the way out
        of the device, so the scrub finds none of them in DRAM.
        ecc_zero_loss_stored stores single-bit flips in buffer lines ahead
@@ -416,20 +425,19 @@ Weaknesses found
        None of them runs on the ECC build.
    * - timing margins
      - With the ports' driving cell and load, ``make synth`` meets the clock
-       by 34 ps on the 32-bit build and 31 ps on the ECC build. The ECC
-       build's scheduler layout meets setup at the slow corner by 3.3 ps,
-       and the init unit's by 6.7 ps. At the fast corner most layouts hold
+       by 41 ps on the 32-bit build and 23 ps on the ECC build. The least
+       setup margin of a layout at the slow corner is 40.9 ps (the ECC
+       build's register unit). At the fast corner most layouts hold
        by less than the 10 ps that hold repair aims at, the least being
        6.0 ps (``eph_data_path``, 32-bit build). The driving cell's input
        transition is a slow-corner figure and also applies at the fast
        corner, which is lenient for hold at the inputs, and ``rst_n`` has no
        driving cell.
    * - file length
-     - ``eph_timing_engine`` holds about 522 lines of logic and the rest of
-       its 1,031 lines are assertions, since the derived spacings, flush
-       loads and the copy of the working set moved to
-       ``eph_timing_spacings``. ``eph_dmc`` has 1,008 lines of instances and
-       wiring. The register unit, the read data path, the
+     - ``eph_timing_engine`` holds about 525 lines of logic and the rest of
+       its 1,038 lines are assertions, since the derived spacings, flush
+       loads and the re-time count moved to ``eph_timing_spacings``.
+       ``eph_dmc`` has 1,014 lines of instances and wiring. The register unit, the read data path, the
        write queue and the scheduler's candidates unit were split, and every
        other file is under 600 lines.
    * - coverage of early returns
@@ -565,12 +573,11 @@ Checks not run in CI
        time (``ECC=1`` for the ECC build). On the final RTL ``make synth``
        ran on both builds and both meet the clock. ``make pnr`` laid out
        every unit on both builds with the ports' driving cell and load: the
-       scheduler and the queues on the final RTL, the refresh, init and
-       register units two scheduler changes earlier, and the others before
-       this revision's mends, none of which reaches them. Every one routed
+       scheduler, init and register units on the final RTL, and the others
+       on RTL that differs from it in none of their files. Every one routed
        with no DRC violation and no unrouted net and met setup and hold at
        both corners. ``make equiv`` proved every unit of both builds equal
-       (the scheduler on the final RTL) and gave no answer for ``eph_dmc``
-       (listed above). ``make gate`` passed on both builds two scheduler
-       changes before the final RTL. ``make test-4state`` was not run on
+       (the scheduler, init and register units on the final RTL) and gave
+       no answer for ``eph_dmc`` (listed above). ``make gate`` passed on
+       both builds on the final RTL. ``make test-4state`` was not run on
        this revision.

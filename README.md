@@ -88,11 +88,14 @@ time, `dv/mutants/README.rst`). CI calls it through `.ci/run`. The steps run sid
 ends. The two top-level builds start first and compile their C++ on those slots, the model's
 evaluation at -O1 and the test code at -O0. The mutant run, niced, starts once the front ends of
 both builds are done, and the unit testbenches, one at a time, once both are built. On a clean
-clone of the previous revision with an empty HOME, `.ci/run` passed in 18 minutes 52 seconds at eight jobs on an 8-core machine with 23 GB, and its mutant run ran all 58 active
-rows (50 killed, 6 proved equivalent, 2 waived). On this revision a run of `.ci/run` on a clean clone
-shared the machine with four layouts and an equivalence check and had not ended when these figures
-were written: in it lint, elab, the nine formal tasks and both top-level lists passed, but for the
-tests listed as failing. Its coverage, unit testbench and mutant steps had not reported.
+clone of this revision's final RTL and tests with an empty HOME, `.ci/run` passed in 30 minutes 12
+seconds at eight jobs on an 8-core machine with 23 GB, its first seven minutes beside the ECC
+build's equivalence check and gate-level simulation and its first three beside a stopped earlier
+run: lint, elab, the nine formal tasks, the
+unit testbenches, both top-level lists (101 passing runs on the 32-bit build and 87 on the ECC build,
+with the five tests listed as failing), coverage, and the mutant run of all 58 active rows (50
+killed, 6 proved equivalent, 2 waived). The commits after that run change only documents and
+`tools/README.rst`.
 Other targets are `formal-deep` (the deeper proofs), `test-long` (zero_loss on seeds 2 to 10),
 `test-long-ecc` (ecc_zero_loss on seeds 2 to 10 and ecc_zero_loss_stored on the ECC build),
 `model`, `synth`, `pnr`, `equiv`, `gate` and `test-4state`. The whole design is past 40,000 cells,
@@ -116,24 +119,24 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 | Directed read-service cases (a REFsb meeting a read or a batch, a near-full write queue, updates after a full phase and in Prep, a phase cut by capture pressure, an urgent read's batch) | no loss, reads within 1,024 cycles | all pass | `make test` |
 | A W5 phase or an R3 cut while the REFsb of capture's index is owed at `refresh_limit` - 1 | no loss, reads within 1,024 cycles | cut_phase_capture_refresh: no loss, 701 cycles (seed 1), its case met on seeds 1 to 4. late_phase_capture_refresh, which sets `read_headroom` to 64 so that only W5 serves reads, lost no record but two reads took 1,033 cycles behind a forced REFsb, which the bound leaves out (listed) | `make test` |
 | Data-bus utilization on capture alone, 100,000 DRAM clocks, refresh included | at least 85% | 100.0% (utilization) | `make test` |
-| ECC build: the zero-loss load for 200,000 cycles with scrubbing at its reset interval and one upset in 1% of RDs | zero loss, exact order, reads within 1,024 cycles | no loss, order exact, latency maximum 812 cycles, 119 upsets all corrected (ecc_zero_loss, seed 1); no loss and order exact on seeds 2 to 10 with maxima 909, 690, 854, 749, 706, 739, 912, 827 and 765 cycles, and ecc_zero_loss_stored passes, on the RTL of commit `b116ec7`, before the RTL changes of the last two revisions, and not run again | `make test-ecc` (seed 1), `make test-long-ecc` (seeds 2 to 10) |
+| ECC build: the zero-loss load for 200,000 cycles with scrubbing at its reset interval and one upset in 1% of RDs | zero loss, exact order, reads within 1,024 cycles | no loss, order exact, latency maximum 812 cycles, 119 upsets all corrected (ecc_zero_loss, seed 1); no loss and order exact on seeds 2 to 10 with maxima 774, 861, 798, 856, 790, 730, 756, 740 and 797 cycles, and ecc_zero_loss_stored passes (30 stored flips written back clean) | `make test-ecc` (seed 1), `make test-long-ecc` (seeds 2 to 10) |
 | ECC build: utilization, hit and conflict | at least 85%; 40 and 118 DRAM clocks | 100.0% (utilization); hit_conflict_latency passes | `make test-ecc` |
 | ECC build: the zero-loss load with the scrub over 64 lines of one bank index, each with a correctable codeword | reads within 1,024 cycles, no loss | no loss, maxima 867 cycles (ecc_scrub_host_bank) and 939 cycles (ecc_scrub_host_bank_dense) | `make test-ecc` |
 | Isolated read hit, RD slot to first read enable | 40 DRAM clocks | 40 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Isolated conflict, PRE slot to first read enable | 118 DRAM clocks | 118 from each of the four slots (hit_conflict_latency, scheduler testbench) | `make test` |
 | Worked example of the reference documents | RD A, RD C, then B with D's ACT first | as required (worked_example, scheduler testbench) | `make test` |
-| Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met by the layout estimate, 34 ps to spare with 295,616 cells (32-bit build), 31 ps with 341,702 cells (ECC build) | `make synth`, `make synth ECC=1` |
-| Each unit laid out alone, slow and fast corners, both builds | no negative slack, no router DRC, all nets routed | every unit laid out again on both builds with the ports' driving cell and load, 0 DRC, 0 unrouted nets and no negative slack; worst setup +3.3 ps (`eph_scheduler`, ECC build, slow corner, after its chain join's path was given a flop of its own; one RTL change earlier it missed by 14.4 ps), worst hold +6.0 ps (`eph_data_path`, 32-bit build, fast corner). The scheduler and the queues were laid out on the final RTL, the refresh, init and register units two scheduler changes earlier, the other units before this revision's mends, none of which reaches them (`tools/README.rst`) | `make pnr`, `make pnr ECC=1` |
-| Routed unit netlists against the RTL | equal | every layout of this revision equal | `make pnr` (`equiv-routed`) |
-| Synthesized netlists against the RTL | equal | every unit of both builds equal, the scheduler on the final RTL and the others two scheduler changes earlier. `eph_dmc` with the pulse rule on gave no answer on either build (listed) | `make equiv`, `make equiv ECC=1` |
-| Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | on the RTL two scheduler changes before the final one: 32-bit, reset check and register_smoke, worked_example, full_capture pass; ECC build, reset check and register_smoke, full_capture, ecc_host_corrected, scrub_correct, fill_zero pass | `make gate`, `make gate ECC=1` |
+| Clock at the slow corner, whole design | 600 MHz (1,667 ps) | met by the layout estimate, 41 ps to spare with 293,469 cells (32-bit build), 23 ps with 342,363 cells (ECC build) | `make synth`, `make synth ECC=1` |
+| Each unit laid out alone, slow and fast corners, both builds | no negative slack, no router DRC, all nets routed | every unit laid out on both builds with the ports' driving cell and load, 0 DRC, 0 unrouted nets and no negative slack; worst setup +40.9 ps (`eph_regs`, ECC build, slow corner), worst hold +6.0 ps (`eph_data_path`, 32-bit build, fast corner). The scheduler, init and register units were laid out on the final RTL, the others on RTL that differs from it in none of their files (`tools/README.rst`) | `make pnr`, `make pnr ECC=1` |
+| Routed unit netlists against the RTL | equal | every layout in `tools/README.rst` equal | `make pnr` (`equiv-routed`) |
+| Synthesized netlists against the RTL | equal | every unit of both builds equal, the scheduler, init and register units on the final RTL. `eph_dmc` with the pulse rule on gave no answer after three settings (listed) | `make equiv`, `make equiv ECC=1` |
+| Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | on the final RTL: 32-bit, reset check and register_smoke, worked_example, full_capture pass; ECC build, reset check and register_smoke, full_capture, ecc_host_corrected, scrub_correct, fill_zero pass | `make gate`, `make gate ECC=1` |
 | Power-down and self-refresh exit, host read from AR to first data | 55 and 238 cycles (reset timing set) | 39 and 217 cycles (pd_entry_exit, sr_entry_exit) | `make test` |
-| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.7% of 4,137 lines and 97.8% of 1,968 branches over the 86 32-bit and 85 ECC passing runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
+| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.7% of 4,229 lines and 97.9% of 2,006 branches over the 101 32-bit and 87 ECC passing runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
 
 Other runs: `make formal` passes its nine tasks, with the merger's bounded proof (order, no loss or
 duplication, depth 13, 12 with flush), the timing engine's unbounded proof at two bank groups of two
 banks for one rank and for two ranks (per-rank legality, tPPD, the four rank-switch spacings and the
-re-timing when the set changes between two timing sets), the mode
+re-timing on the settings register's pulse, between two timing sets), the mode
 machine's unbounded proof with free inputs (admission by room, the minimum read count, cut reads,
 the update's steps, the late-read exits with LateGap shortened to 20 cycles, the hold of admission
 while capture's REFsb is claimed or requested, and Read and Prep returning to Write only by R2, R3,
@@ -146,7 +149,8 @@ five minutes (`doc/protocol_models.rst`). `make test-4state` was not run on this
 table's result is in `dv/mutants/README.rst`, and every open item in `doc/known_issues.rst`.
 
 Sideband ECC, the first of the later features, is built as the ECC build and tested at the top
-level, and every test of its list passes. Two ranks, the second, is planned and reviewed in
+level, and every test of its list passes but ecc_prep_empty_batch, which does not make its case
+(listed). Two ranks, the second, is planned and reviewed in
 `doc/architecture.rst` and `doc/design_review.rst`, and only its package definitions, the timing
 engine per rank, the address map's rank bit and the AXI decode's DECERR past the ranks present are
 built, tested in the timing engine's unit testbench and proof alone. No two-rank build elaborates
