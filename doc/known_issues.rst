@@ -579,5 +579,5 @@ Checks not run in CI
        both corners. ``make equiv`` proved every unit of both builds equal
        (the scheduler, init and register units on the final RTL) and gave
        no answer for ``eph_dmc`` (listed above). ``make gate`` passed on
-       both builds on the final RTL. ``make test-4state`` was not run on
-       this revision.
+       both builds on the final RTL. ``make test-4state`` passed its 16
+       tests on the final RTL.

@@ -145,7 +145,7 @@ U or P3) and the ECC decoder's proof for all data; `make formal-deep` adds the m
 model` was not run on this revision, whose pipeline model takes Prep with an empty batch back to
 Write by P3; on the revision before, the ordering model (967,312 states) and the pipeline model's run
 with the urgent owner passed, and the run with PHY updates found no error but took 454 s, past its
-five minutes (`doc/protocol_models.rst`). `make test-4state` was not run on this revision. The mutant
+five minutes (`doc/protocol_models.rst`). `make test-4state` passed its 16 tests on the final RTL. The mutant
 table's result is in `dv/mutants/README.rst`, and every open item in `doc/known_issues.rst`.
 
 Sideband ECC, the first of the later features, is built as the ECC build and tested at the top
