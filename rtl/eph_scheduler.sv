@@ -12,7 +12,7 @@ module eph_scheduler
     input logic clk,
     input logic rst_n,
     input eph_timing_t timing,
-    // the first cycle of a set that LOAD_TIMING accepted
+    // the first cycle of an applied set whose spacings changed
     input logic timing_new,
     input eph_policy_t policy,
     input logic hold,

@@ -13,7 +13,7 @@ module eph_timing_engine
     /* verilator lint_off UNUSEDSIGNAL */
     input eph_timing_t timing,
     /* verilator lint_on UNUSEDSIGNAL */
-    // the first cycle of a set that LOAD_TIMING accepted
+    // the first cycle of an applied set whose spacings changed
     input logic timing_new,
     input logic flush,
 
