@@ -1268,8 +1268,8 @@ Init and PHY update
 
 The init player drives ``dfi_init_start`` after reset, then plays the init
 table on RUN_INIT exactly as written, with the scheduler held. A RUN_INIT
-accepted in power-down or self-refresh, or during an update, first waits for
-the bus to wake or the update to end. The player raises ``waiting`` from the
+accepted in power-down or self-refresh, or in the cycle in which a controller
+update starts, first waits for the bus to wake or the update to end. The player raises ``waiting`` from the
 cycle after the accepted RUN_INIT's command pulse until INIT_BUSY rises, with
 no cycle between them in which neither is high. The register unit counts a
 waiting RUN_INIT as init running: STATE.INIT_BUSY reads 1, and every

@@ -913,9 +913,9 @@ changes nothing else. An accepted command clears CMD_ERROR. Each command is
 checked against the rows of its own list in order, and the first failing
 row gives the code. Init is running from the cycle after the access phase of
 an accepted RUN_INIT until the last wait of its table has passed. This
-includes the time in which a RUN_INIT accepted in power-down, in
-self-refresh or during an update waits for the bus to wake or the update to
-end, so that the table played is the one written before RUN_INIT.
+includes the time in which a RUN_INIT accepted in a power state, or in the
+cycle in which a controller update starts, waits for the bus to wake or the
+update to end, so that the table played is the one written before RUN_INIT.
 
 .. list-table:: Command refusals
    :header-rows: 1
@@ -946,8 +946,9 @@ end, so that the table played is the one written before RUN_INIT.
      - policy check fails
      - 5 ``EPH_ERR_POLICY``
    * - RUN_INIT
-     - state not Idle or Done, init running, a PHY or controller update
-       requested or acknowledged, or a fill running
+     - state not Idle or Done, init running, a PHY update requested or
+       acknowledged, a controller update from the start of its quiesce until
+       it has ended, or a fill running
      - 1 ``EPH_ERR_LOCKED``
    * -
      - LOAD_TIMING not applied
@@ -996,15 +997,16 @@ build it also sends the next scrub line to the applied SCRUB_BASE. FILL writes z
 data with valid check bits over the applied scrub range, and a fill runs
 from the accepted command until FILL_DONE.
 
-From an accepted LOAD_TIMING on, every spacing of the new set is met, also
-from commands issued before it. When the new set differs from the old one in
-any field other than tREFI and fgr_mode, the scheduler places no command in
-the first three cycles of the new set. In the third it treats every timing
-constraint, those of the power commands included, as if every command had
-just been issued to every bank, as after an init table. The first command
-after such a LOAD_TIMING therefore comes up to tXS + 3 clocks after that
-cycle (735 clocks with the reset set). A LOAD_TIMING that changes none of
-these fields leaves the running spacings as they are.
+With the access phase of an accepted LOAD_TIMING in cycle A, the DFI command
+of cycle A + 1 meets the old set, and from cycle A + 2 on every spacing of
+the new set is met, also from commands issued before it. When the new set
+differs from the old one in any field other than tREFI and fgr_mode, the DFI
+carries no command in cycles A + 2 to A + 4. In cycle A + 4 the scheduler
+treats every timing constraint, those of the power commands included, as if
+every command had just been issued to every bank, as after an init table, so
+the first command after it comes up to tXS + 3 clocks after the start of
+cycle A + 4 (735 clocks with the reset set). A LOAD_TIMING that changes none
+of these fields leaves the running spacings as they are.
 
 The checks are:
 
@@ -1416,9 +1418,9 @@ The command pulses are taken one cycle after the access phase of the CMD
 write, which is why the capture state and INIT_BUSY have ``d`` = 2.
 FILL_BUSY falls on the edge that sets FILL_DONE, so a read of ECC_STATUS
 never shows both low between an accepted FILL and the next one. A
-RUN_INIT accepted in a power state or during an update starts its table
-later, once the bus is active and the update has ended, but INIT_BUSY rises
-with the same delay.
+RUN_INIT accepted in a power state, or in the cycle in which a controller
+update starts, starts its table later, once the bus is active and the update
+has ended, but INIT_BUSY rises with the same delay.
 
 For the last init table entry, with its command in slot ``s`` of DFI cycle
 ``c`` and a wait of ``w`` DRAM clocks (1 when the wait is 0), ``E`` is
