@@ -1023,6 +1023,24 @@ repeat it without holding the bus. Two LOAD_TIMING commands are at least two
 cycles apart (one APB transfer each), and a second pulse during the three
 cycles starts them again.
 
+The hold of a changed set lasts up to H = 3 cycles and the longest flush load
+after them (tXS + 3 clocks with the reset set). It cannot be shortened while
+a timer keeps only the longest of its spacings and not the command that
+loaded it, and changed sets in quick succession would hold the bus for good.
+The register unit therefore refuses a LOAD_TIMING whose set changes a spacing
+(the settings register's registered compare, the same that gates
+``timing_new``) with ``EPH_ERR_LOCKED`` while a refresh round is owed (the
+refresh unit's debt above zero) or the read queue holds a request. Both come
+from the top as registered flags (``refresh_owed``, ``reads_queued``). A
+changed set is then accepted only with no debt and no queued read, so its
+hold delays a read that arrives during it by at most H, and the debt at the
+end of the hold is at most the number of tREFI ticks in the hold window
+(cycles A to A + 4 and the flush load), which is one whenever tREFI exceeds
+that window. Loads accepted back to back with no debt and no read extend the
+hold, but the first tick or queued read stops them, so the same bounds hold
+from the last accepted load. A LOAD_TIMING of an unchanged set, or one that
+changes only tREFI or the refresh mode, is not refused for these reasons.
+
 Refresh
 -------
 

@@ -934,6 +934,11 @@ update to end, so that the table played is the one written before RUN_INIT.
        INIT_DONE is set
      - 1 ``EPH_ERR_LOCKED``
    * -
+     - the staged set differs from the working set in a field other than
+       tREFI and fgr_mode, and a refresh round is owed or the read queue
+       holds a request
+     - 1 ``EPH_ERR_LOCKED``
+   * -
      - timing check fails (below)
      - 2 ``EPH_ERR_TIMING``
    * -
