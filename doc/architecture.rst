@@ -1023,23 +1023,39 @@ repeat it without holding the bus. Two LOAD_TIMING commands are at least two
 cycles apart (one APB transfer each), and a second pulse during the three
 cycles starts them again.
 
-The hold of a changed set lasts up to H = 3 cycles and the longest flush load
-after them (tXS + 3 clocks with the reset set). It cannot be shortened while
-a timer keeps only the longest of its spacings and not the command that
-loaded it, and changed sets in quick succession would hold the bus for good.
-The register unit therefore refuses a LOAD_TIMING whose set changes a spacing
-(the settings register's registered compare, the same that gates
-``timing_new``) with ``EPH_ERR_LOCKED`` while a refresh round is owed (the
-refresh unit's debt above zero) or the read queue holds a request. Both come
-from the top as registered flags (``refresh_owed``, ``reads_queued``). A
-changed set is then accepted only with no debt and no queued read, so its
-hold delays a read that arrives during it by at most H, and the debt at the
-end of the hold is at most the number of tREFI ticks in the hold window
-(cycles A to A + 4 and the flush load), which is one whenever tREFI exceeds
-that window. Loads accepted back to back with no debt and no read extend the
-hold, but the first tick or queued read stops them, so the same bounds hold
-from the last accepted load. A LOAD_TIMING of an unchanged set, or one that
-changes only tREFI or the refresh mode, is not refused for these reasons.
+The hold of a changed set runs from cycle A + 2 to the end of the longest
+flush load loaded in cycle A + 4 (tXS + 3 clocks with the reset set), so its
+window from the start of cycle A is W = 19 clocks and the longest flush load,
+at most the longest of tXS, tRFC, tRFCsb and 391 (tCWL + 8 + tWR at their
+largest) plus 22 clocks. The hold cannot be shortened while a timer keeps
+only the longest of its spacings and not the command that loaded it, and
+changed sets in quick succession would hold the bus for good. The register
+unit therefore refuses, with ``EPH_ERR_LOCKED``:
+
+* a LOAD_TIMING that changes a spacing while the read queue holds a request,
+* a LOAD_TIMING that changes a spacing, tREFI, fgr_mode or
+  ``refresh_limit`` while a refresh round is owed,
+* a RUN_INIT while a round is owed or the read queue holds a request, once
+  INIT_DONE is set, because a table also flushes every timer.
+
+A round is owed while the debt of either rank is above zero, outside
+self-refresh, where the account is frozen. The settings register registers a
+second compare beside the spacing compare (tREFI, fgr_mode and
+``refresh_limit``), and the top registers ``refresh_owed`` and
+``reads_queued``. LOAD_TIMING refuses a tREFI that is not above the largest W
+(``EPH_ERR_TIMING``), and a kept interval count at or above a new tREFI gives
+one tick and restarts, not one tick a cycle.
+
+A changed set is then accepted only with no round owed and no queued read.
+At most one tick falls in its window, so the debt after the hold is at most
+one, below every ``refresh_limit``, and the refresh unit runs on as after any
+hold of the bus. A read that arrives during the hold is served after it, with
+the read bounds counted from its end. Changed sets accepted back to back with
+no read queued extend the hold, but the tick that makes the debt positive, or
+a queued read, stops them, so the same bounds hold from the last one. A
+LOAD_TIMING that changes nothing is never refused for these reasons, and one
+that changes only the buffer, scrub or policy fields other than
+``refresh_limit`` neither holds the bus nor is refused.
 
 Refresh
 -------

@@ -1434,3 +1434,78 @@ controller updates, every command and reset, and found the faults below.
      - The interface defines init running as a RUN_INIT waiting or
        playing, with the STATE bit and its delay to match.
      - document change
+
+Review of the refusal of changed timing sets
+--------------------------------------------
+
+The plan to refuse a LOAD_TIMING of a changed set while a refresh round is
+owed or a read is queued, so that the hold of changed sets in quick
+succession cannot stop refresh and reads, was reviewed before its RTL was
+written. The review worked loads every few cycles, power-down and
+self-refresh, RUN_INIT, updates, the scrub, both rank counts and tREFI down
+to the lowest accepted value, and found the faults below. The plan was
+changed as given in the architecture (Timing engine).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - A changed set accepted in power-down, then a host AR: the flushed
+       power hold keeps the ACT until about 187 cycles after the load,
+       against the power-down read bound of 55 cycles, and the plan's claim
+       of a delay of at most three cycles is false.
+     - medium
+     - The read bounds count from the end of a LOAD_TIMING hold or an init
+       table, and the plan states the hold window.
+     - document change
+   * - N2
+     - A LOAD_TIMING that only lowers tREFI, with the interval count near
+       the old tREFI, gives one tick a cycle until the count falls below
+       the new value: 12 ticks with tREFI 385, so the debt passes a limit
+       of 4. In power-down at debt 3 a smaller drop gives two ticks.
+     - high
+     - A kept count at or above the new tREFI gives one tick and restarts,
+       and a load that changes tREFI, fgr_mode or ``refresh_limit`` is
+       refused while a round is owed.
+     - register control and refresh unit testbenches; load_timing_refusal
+   * - N3
+     - RUN_INIT every 135 cycles with INIT_LEN 0: each quiesces the
+       scheduler and flushes every timer, so no REFab issues, the debt
+       passes 4 after about 5,850 cycles and a queued read is never served.
+     - high
+     - Once INIT_DONE is set, RUN_INIT is refused while a round is owed or
+       the read queue holds a request.
+     - register control unit testbench; load_timing_refusal
+   * - N4
+     - tRFC 200, tRFCsb 150, tREFI 201, ``refresh_limit`` 2, loaded just
+       after init: at least three ticks fall in the 735-clock hold, so the
+       debt reaches three before a REFab can issue.
+     - medium
+     - LOAD_TIMING refuses tREFI not above max(tXS, tRFC, tRFCsb, 391) +
+       22, the largest hold window, so at most one tick falls in it.
+     - register control unit testbench
+   * - N5
+     - A round owed at SRE stays owed through self-refresh and would refuse
+       every changed load there. On the two-rank build one rank's debt
+       alone would let the other rank's account pass its limit. After a
+       pull-in to -4, back-to-back loads hold the bus until the debt turns
+       positive, not until the first tick.
+     - low
+     - A round is owed while either rank's debt is above zero, outside
+       self-refresh. The plan's wording was corrected.
+     - register control unit testbench
+   * - N6
+     - The refusal row said the staged set differs in any field but tREFI
+       and fgr_mode, which would refuse a change of BUF_BASE, while the plan
+       refused only spacing changes. A load that lowers only
+       ``refresh_limit`` below the debt passed the limit at once.
+     - low
+     - Both say a spacing (a timing field other than tREFI and fgr_mode),
+       and ``refresh_limit`` joins the owed refusal.
+     - document change; register control unit testbench

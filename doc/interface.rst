@@ -909,7 +909,8 @@ Commands
 ~~~~~~~~
 
 A refused CMD write gives PSLVERR, writes its code into CMD_ERROR and
-changes nothing else. An accepted command clears CMD_ERROR. Each command is
+changes nothing else. An accepted command clears CMD_ERROR. A refresh round
+is owed while the refresh debt of a rank is above zero, outside self-refresh. Each command is
 checked against the rows of its own list in order, and the first failing
 row gives the code. Init is running from the cycle after the access phase of
 an accepted RUN_INIT until the last wait of its table has passed. This
@@ -934,9 +935,10 @@ update to end, so that the table played is the one written before RUN_INIT.
        INIT_DONE is set
      - 1 ``EPH_ERR_LOCKED``
    * -
-     - the staged set differs from the working set in a field other than
-       tREFI and fgr_mode, and a refresh round is owed or the read queue
-       holds a request
+     - the staged set changes a spacing (a timing field other than tREFI
+       and fgr_mode) while a refresh round is owed or the read queue holds
+       a request, or changes tREFI, fgr_mode or ``refresh_limit`` while a
+       round is owed
      - 1 ``EPH_ERR_LOCKED``
    * -
      - timing check fails (below)
@@ -953,7 +955,8 @@ update to end, so that the table played is the one written before RUN_INIT.
    * - RUN_INIT
      - state not Idle or Done, init running, a PHY update requested or
        acknowledged, a controller update from the start of its quiesce until
-       it has ended, or a fill running
+       it has ended, a fill running, or, once INIT_DONE is set, a refresh
+       round owed or a request in the read queue
      - 1 ``EPH_ERR_LOCKED``
    * -
      - LOAD_TIMING not applied
@@ -997,7 +1000,7 @@ LOAD_TIMING checks the staging registers and, if they pass, copies them into
 the working set in one cycle and sets TIMING_LOADED. It keeps the refresh
 debt and the tREFI interval count, and the new tREFI, ``refresh_limit`` and
 refresh mode apply from the cycle after the copy. A count at or above the
-new tREFI then gives one tick a cycle until it falls below it. On the ECC
+new tREFI then gives one tick and restarts. On the ECC
 build it also sends the next scrub line to the applied SCRUB_BASE. FILL writes zero
 data with valid check bits over the applied scrub range, and a fill runs
 from the accepted command until FILL_DONE.
@@ -1025,7 +1028,8 @@ The checks are:
      - tRC < tRAS + tRP, tRAS < tRCD, tCCD_L < tCCD_S, tRRD_L < tRRD_S,
        tWTR_L < tWTR_S, tCL + 10 <= tCWL, tCWL < 16, tCL < 8, tCL or
        tCWL > 128, any of tRCD, tRP, tCCD_S, tREFI, tXP, tXS, tPD, tCSR
-       equal to zero, tREFI <= tRFC, and on the two-rank build
+       equal to zero, tREFI <= max(tXS, tRFC, tRFCsb, 391) + 22, and on
+       the two-rank build
        rank_rd_rd < 8, rank_wr_wr < 8, rank_rd_wr + tCWL < tCL + 8, or
        rank_wr_rd + tCL < tCWL + 8
    * - refresh mode
@@ -1809,7 +1813,8 @@ handshake, which is 55 cycles with the reset set. In self-refresh the bound
 is (tCSR + tXS + tRCD + tCL + 8) / 4 + 24 cycles, 238 with the reset set.
 Divisions round up. A read that arrives too late to stop a PDE or SRE is
 served as one accepted in that state, with its bound counted from the PDE
-or SRE.
+or SRE. A read that arrives during the hold of a LOAD_TIMING (Commands) or
+an init table has these bounds counted from the end of the hold or table.
 
 A PHY update request in either state is acknowledged without leaving it,
 within the ``phyupd_limit`` bound, and an exit wanted meanwhile waits for the
