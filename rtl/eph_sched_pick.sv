@@ -36,11 +36,12 @@ module eph_sched_pick
     input logic [RqDepth-1:0][RqDepth-1:0] rq_older,
     input logic [NumBanks-1:0] bank_open,
 
-    // commands on the DFI outputs
-    // the masks need only the commands' entries and banks
+    // commands on the DFI outputs, and the flops that place them in their slots
+    // the masks need only the commands' entries and banks, the slots only the commands
     /* verilator lint_off UNUSEDSIGNAL */
     input eph_col_pick_t dfi_col,
     input eph_row_pick_t dfi_row,
+    input eph_dfi_cmd_t [DfiPhases-1:0] dfi_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // select 3 registers
@@ -49,29 +50,99 @@ module eph_sched_pick
 );
 
   // Pipeline positions, for a pick that select 1 makes in cycle t (it reaches the DFI in t + 3):
-  // the ready stage behind it saw every command on the DFI up to t - 2. The commands it did not
-  // see are masked: those on the DFI in t - 1, t and t + 1 by the per-entry masks
-  // registered in t - 1 from the DFI outputs, select 3 and select 2's choice, and the one on the
-  // DFI in t + 2 by select 2 in t + 1, which drops a pick that meets select 3's command.
+  // the ready stage behind it saw the timers and banks of every command on the DFI up to t - 1,
+  // and the queues up to t - 2. The commands it did not see are kept apart from it in two ways.
+  // Per-entry masks, registered in t - 1 from the DFI outputs, select 3 and select 2's choice,
+  // hold back the entries whose bank, or for a column command whose bank group, meets a command
+  // on the DFI in t - 1, t or t + 1. Select 2, in t + 1, then passes the pick only if its
+  // earliest legal clock falls in t + 3 given the column commands and ACTs on the DFI in t and
+  // t + 1 and in select 3, so select 3 never holds a column or activate choice that it cannot
+  // place while select 1 masks it.
 
-  // spacings that decide which in-flight column and activate commands mask others
-  logic col_spacing_long;
-  logic act_spacing_long;
+  // spacings that decide which in-flight column commands mask others of their bank group
   logic wr_group_long;
   logic rd_group_long;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_spacing_long <= 1'b1;
-      act_spacing_long <= 1'b1;
       wr_group_long <= 1'b1;
       rd_group_long <= 1'b1;
     end else begin
-      col_spacing_long <= timing.tccd_s > 8'(DfiPhases);
-      act_spacing_long <= timing.trrd_s > 8'(DfiPhases);
       wr_group_long <= timing.tccd_l_wr > 8'd12 ||
           10'(timing.tcwl) + 10'(BurstPhases) + 10'(timing.twtr_l) > 10'd12;
       rd_group_long <= timing.tccd_l > 8'd12 || 10'(timing.tcl) + 10'd10 > 10'(timing.tcwl) + 10'd12;
+    end
+  end
+
+  // Slots of an in-flight command from which a spacing reaches past a placement cycle `gap`
+  // cycles later: slot + spacing > 4 gap + 3. Select 3's slot is not known yet, so it counts as
+  // slot 3.
+  typedef struct packed {
+    logic select3;
+    logic [DfiPhases-1:0] outputs;
+    logic [DfiPhases-1:0] earlier;
+  } late_t;
+
+  function automatic late_t late_slots(input logic [9:0] spacing);
+    late_t late;
+    logic [DfiPhases-1:0] select3_slots;
+    for (int slot = 0; slot < DfiPhases; slot++) begin
+      select3_slots[slot] = 11'(spacing) + 11'(slot) > 11'(2 * DfiPhases - 1);
+      late.outputs[slot] = 11'(spacing) + 11'(slot) > 11'(3 * DfiPhases - 1);
+      late.earlier[slot] = 11'(spacing) + 11'(slot) > 11'(4 * DfiPhases - 1);
+    end
+    late.select3 = select3_slots[DfiPhases-1];
+    return late;
+  endfunction
+
+  // each spacing reads a few fields of the set
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // rank spacing from a column command to the next, by {other rank, from WR, to WR}
+  function automatic logic [9:0] col_spacing(input eph_timing_t set, input logic [2:0] kind);
+    unique case (kind)
+      3'b000, 3'b011: return 10'(set.tccd_s);
+      3'b001: return 10'(set.tcl) + 10'd10 - 10'(set.tcwl);
+      3'b010: return 10'(set.tcwl) + 10'(BurstPhases) + 10'(set.twtr_s);
+      3'b100: return 10'(set.rank_rd_rd);
+      3'b101: return 10'(set.rank_rd_wr);
+      3'b110: return 10'(set.rank_wr_rd);
+      default: return 10'(set.rank_wr_wr);
+    endcase
+  endfunction
+
+  // ACT spacings within a rank
+  localparam int ActOtherGroup = 0;
+  localparam int ActSameGroup = 1;
+  localparam int ActAfterRefsb = 2;
+
+  // The fourth-last ACT of a rank is at least 3 tRRD_S before the last one, so tFAW reaches at
+  // most tFAW - 3 tRRD_S past the last ACT. An ACT to the same group or a REFsb waits tRRD_L
+  // after an ACT, and every ACT tRRD_L and tREFSBRD after a REFsb.
+  function automatic logic [9:0] act_spacing(input eph_timing_t set, input int kind);
+    logic [9:0] window;
+    logic [9:0] spacing;
+    window = (10'(set.tfaw) > 10'd3 * 10'(set.trrd_s)) ? 10'(set.tfaw) - 10'd3 * 10'(set.trrd_s) :
+        '0;
+    unique case (kind)
+      ActOtherGroup: spacing = 10'(set.trrd_s);
+      ActSameGroup: spacing = 10'(set.trrd_l);
+      default: spacing = (set.trefsbrd > set.trrd_l) ? 10'(set.trefsbrd) : 10'(set.trrd_l);
+    endcase
+    return (window > spacing) ? window : spacing;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  late_t [7:0] col_late;
+  late_t [2:0] act_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_late <= '1;
+      act_late <= '1;
+    end else begin
+      for (int kind = 0; kind < 8; kind++) col_late[kind] <= late_slots(col_spacing(timing, 3'(kind)));
+      for (int kind = 0; kind < 3; kind++) act_late[kind] <= late_slots(act_spacing(timing, kind));
     end
   end
 
@@ -179,16 +250,102 @@ module eph_sched_pick
     return pick.valid && pick.cmd inside {CmdAct, CmdRefsb};
   endfunction
 
-  // a row command that meets select 3's commands
+  // a row command that meets select 3's commands in one of its banks
   function automatic logic row_drop(input eph_row_pick_t pick, input eph_col_pick_t col3,
-                                    input eph_row_pick_t row3, input logic act_long);
+                                    input eph_row_pick_t row3);
     logic [NumBanks-1:0] banks;
     banks = eph_cmd_banks(1'b1, pick.cmd, pick.bank);
-    return ((banks & (eph_cmd_banks(row3.valid, row3.cmd, row3.bank) |
-                      eph_cmd_banks(col3.valid, CmdRd, col3.bank))) != '0) ||
-        (act_long && act_like(row3) && act_like(pick));
+    return (banks & (eph_cmd_banks(row3.valid, row3.cmd, row3.bank) |
+                     eph_cmd_banks(col3.valid, CmdRd, col3.bank))) != '0;
+  endfunction
+
+  // the ACT spacing from an in-flight ACT or REFsb to one of group `group` (a REFsb counts as
+  // every group)
+  function automatic int act_kind(input eph_row_pick_t earlier_act, input logic refsb,
+                                  input logic [BankGroupBits-1:0] group);
+    if (earlier_act.cmd == CmdRefsb) return ActAfterRefsb;
+    if (refsb || earlier_act.bank[BankGroupBits-1:0] == group) return ActSameGroup;
+    return ActOtherGroup;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // slots of the commands on the DFI outputs
+  logic [DfiPhases-1:0] dfi_col_slot;
+  logic [DfiPhases-1:0] dfi_act_slot;
+
+  always_comb begin
+    for (int slot = 0; slot < DfiPhases; slot++) begin
+      dfi_col_slot[slot] = dfi_cmd[slot].cmd inside {CmdRd, CmdWr};
+      dfi_act_slot[slot] = dfi_cmd[slot].cmd inside {CmdAct, CmdRefsb};
+    end
+  end
+
+  // Choices that an in-flight command keeps out of their placement cycle, by rank and, for an
+  // ACT, bank group. The terms of the command that was on the DFI outputs a cycle earlier are
+  // registered for both directions of the column command.
+  logic [MaxRanks-1:0] col_late_rank;
+  logic [MaxRanks-1:0][BankGroups-1:0] act_late_group;
+  logic [MaxRanks-1:0] refsb_late_rank;
+  logic [MaxRanks-1:0][1:0] col_late_earlier;
+  logic [MaxRanks-1:0][BankGroups-1:0] act_late_earlier;
+  logic [MaxRanks-1:0] refsb_late_earlier;
+
+  always_comb begin
+    for (int rank = 0; rank < MaxRanks; rank++) begin
+      logic s3_act;
+      logic dfi_act;
+      s3_act = act_like(s3_row_live) && eph_rank_of(s3_row_live.bank) == rank;
+      dfi_act = act_like(dfi_row) && eph_rank_of(dfi_row.bank) == rank;
+
+      col_late_rank[rank] = hold || col_late_earlier[rank][mode_write] ||
+          (s3_col_live.valid && col_late[{eph_rank_of(s3_col_live.bank) != rank,
+                                          s3_col_live.write, mode_write}].select3) ||
+          (dfi_col.valid && (col_late[{eph_rank_of(dfi_col.bank) != rank, dfi_col.write,
+                                       mode_write}].outputs & dfi_col_slot) != '0);
+
+      for (int group = 0; group < BankGroups; group++) begin
+        act_late_group[rank][group] = act_late_earlier[rank][group] ||
+            (s3_act && act_late[act_kind(s3_row_live, 1'b0, BankGroupBits'(group))].select3) ||
+            (dfi_act && (act_late[act_kind(dfi_row, 1'b0, BankGroupBits'(group))].outputs &
+                         dfi_act_slot) != '0);
+      end
+      refsb_late_rank[rank] = refsb_late_earlier[rank] ||
+          (s3_act && act_late[act_kind(s3_row_live, 1'b1, '0)].select3) ||
+          (dfi_act && (act_late[act_kind(dfi_row, 1'b1, '0)].outputs & dfi_act_slot) != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_late_earlier <= '0;
+      act_late_earlier <= '0;
+      refsb_late_earlier <= '0;
+    end else begin
+      for (int rank = 0; rank < MaxRanks; rank++) begin
+        logic dfi_act;
+        dfi_act = act_like(dfi_row) && eph_rank_of(dfi_row.bank) == rank;
+        for (int write = 0; write < 2; write++) begin
+          col_late_earlier[rank][write] <= dfi_col.valid &&
+              (col_late[{eph_rank_of(dfi_col.bank) != rank, dfi_col.write, write == 1}].earlier &
+               dfi_col_slot) != '0;
+        end
+        for (int group = 0; group < BankGroups; group++) begin
+          act_late_earlier[rank][group] <= dfi_act &&
+              (act_late[act_kind(dfi_row, 1'b0, BankGroupBits'(group))].earlier &
+               dfi_act_slot) != '0;
+        end
+        refsb_late_earlier[rank] <= dfi_act &&
+            (act_late[act_kind(dfi_row, 1'b1, '0)].earlier & dfi_act_slot) != '0;
+      end
+    end
+  end
+
+  // a row choice that an in-flight ACT or REFsb keeps out of its placement cycle
+  function automatic logic act_late_pick(input eph_row_pick_t pick);
+    if (!act_like(pick)) return 1'b0;
+    if (pick.cmd == CmdRefsb) return refsb_late_rank[eph_rank_of(pick.bank)];
+    return act_late_group[eph_rank_of(pick.bank)][pick.bank[BankGroupBits-1:0]];
+  endfunction
 
   always_comb begin
     eph_col_pick_t col;
@@ -199,9 +356,10 @@ module eph_sched_pick
     eph_row_pick_t request;
     logic take_write;
 
-    // the column command of the current mode, unless it meets select 3's commands
+    // the column command of the current mode, unless it meets select 3's commands or has no
+    // legal slot in its placement cycle
     col = mode_write ? wq_col_next : rq_col_next;
-    if (s3_col_live.valid && (col_spacing_long ||
+    if (col_late_rank[eph_rank_of(col.bank)] || (s3_col_live.valid &&
         col.bank[BankGroupBits-1:0] == s3_col_live.bank[BankGroupBits-1:0])) begin
       col.valid = 1'b0;
     end
@@ -224,13 +382,17 @@ module eph_sched_pick
 
     ref_ok = s2_ref;
     pwr_ok = s2_pwr;
-    if (row_drop(wq_row_next, s3_col_live, s3_row_live, act_spacing_long)) wq_row_ok.valid = 1'b0;
-    if (row_drop(rq_row_next, s3_col_live, s3_row_live, act_spacing_long)) rq_row_ok.valid = 1'b0;
-    if (row_drop(s2_ref, s3_col_live, s3_row_live, act_spacing_long) ||
+    if (hold || row_drop(wq_row_next, s3_col_live, s3_row_live) || act_late_pick(wq_row_next)) begin
+      wq_row_ok.valid = 1'b0;
+    end
+    if (hold || row_drop(rq_row_next, s3_col_live, s3_row_live) || act_late_pick(rq_row_next)) begin
+      rq_row_ok.valid = 1'b0;
+    end
+    if (hold || row_drop(s2_ref, s3_col_live, s3_row_live) || act_late_pick(s2_ref) ||
         eph_is_refresh(s3_row_live.valid, s3_row_live.cmd)) begin
       ref_ok.valid = 1'b0;
     end
-    if (s3_col_live.valid || s3_row_live.valid) pwr_ok.valid = 1'b0;
+    if (hold || s3_col_live.valid || s3_row_live.valid) pwr_ok.valid = 1'b0;
 
     // Urgent first, then owned, current and other. Two urgent requests go the urgent owner's
     // way, since each queue's oldest urgent request is the owner whenever its command is ready,

@@ -423,6 +423,7 @@ module eph_scheduler
       .bank_open(bank_open),
       .dfi_col(dfi_col),
       .dfi_row(dfi_row),
+      .dfi_cmd(dfi_cmd),
       .s3_col(s3_col),
       .s3_row(s3_row)
   );
