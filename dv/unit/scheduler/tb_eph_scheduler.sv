@@ -1834,6 +1834,7 @@ module tb_eph_scheduler;
   `include "tb_read_service.svh"
   `include "tb_scrub.svh"
   `include "tb_bounds.svh"
+  `include "tb_urgent_pick.svh"
 
   initial begin
     timing = EphTimingDdr5_4800;
@@ -1900,6 +1901,7 @@ module tb_eph_scheduler;
     test_urgent_owner(2);
     test_urgent_owner(3);
     test_urgent_owner_handoff();
+    test_urgent_order();
     test_refresh_beside_owner(0);
     test_refresh_beside_owner(1);
     test_read_chain();
