@@ -940,7 +940,8 @@ so the look-ahead still equals the depth.
      - Reduces the eight bank-group winners of each class to the oldest one,
        with an 8 x 8 age compare of the winners. As built, it ORs each
        entry's block results, which gives the oldest candidate of the class,
-       muxes its fields, drops a pick that meets select 3's command, and
+       muxes its fields, drops a pick that meets select 3's commands or that
+       has no legal slot in its placement cycle (below), and
        chooses the column command of the mode and the row command by power,
        refresh, urgent, owned, current order (select 3's priorities in
        the plan). The owned class holds the batch reads in their banks and
@@ -957,9 +958,36 @@ so the look-ahead still equals the depth.
        command are then placed and registered onto the DFI outputs.
 
 The ready stage does not see the commands in the three stages behind it. The
-masks in select 1 keep two commands for one bank out of the pipeline, and the
-exact check catches what the masks do not, such as a rank-level turnaround
-started by a command to another bank group.
+masks in select 1 keep two commands for one bank, and two column commands for
+one bank group, out of the pipeline. Select 2 drops a column command in the
+bank group of select 3's column command, and a row command that meets select
+3's commands in one of its banks.
+
+Select 2 also drops every column command, ACT and REFsb whose earliest legal
+clock falls after its placement cycle, two cycles later. The bound counts the
+column commands and ACTs that the ready stage behind the pick has not seen:
+the one in select 3, taken at slot 3 because its slot is not known yet, and
+those on the DFI outputs and on the DFI a cycle earlier, at their slots. A
+command in slot ``s``, ``g`` cycles before the placement cycle, leaves a legal
+slot when ``s`` plus its spacing is at most ``4g + 3``. The spacings are:
+
+* after a column command, tCCD_S, the turnaround in either direction and, on
+  the two-rank build, the rank-switch spacing to the other rank,
+* after an ACT of the same rank, tRRD_S, or tRRD_L for an ACT of the same
+  bank group or a REFsb,
+* after a REFsb of the same rank, the longer of tRRD_L and tREFSBRD.
+
+Each ACT and REFsb spacing is raised to tFAW - 3 tRRD_S when that is longer,
+because the fourth-last ACT of a rank lies at least 3 tRRD_S before the last.
+The slot masks of each spacing are registered from the working set, and so
+are the terms of the command a cycle earlier, so the drop adds no compare to
+the select 2 path. Select 1 does not mask a pick that select 2 dropped, and
+it picks the same request again in the next cycle, ahead of younger ones. The
+urgent owner therefore does not lose its turn to a pick that select 3 could
+not place. A hold also drops every pick in select 2, so the first pick after
+a hold is the owner's. The exact check in select 3 catches what is left, such
+as a PRE that meets the column command of its cycle or a row that closed in
+between.
 
 The scheduler is split into units of under about 600 lines each: the
 candidate and ready stage, the select stages, the issue stage with the bank
