@@ -36,7 +36,8 @@
     timing = long_spacing_set();
     policy.age_cap = held ? 12'd40 : 12'd0;
     restart(closed ? "urgent reads to closed banks under tRRD_S 11" :
-                     "urgent read hits under tCCD_S 9");
+            held ? "urgent read hits under tCCD_S 9, released from a hold" :
+                   "urgent read hits under tCCD_S 9");
     if (!closed) for (int bank = 0; bank < reads; bank++) open_row(bank, 6);
     hold = held;
     step(4);
