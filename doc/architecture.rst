@@ -455,7 +455,8 @@ a chain waits tRTP, tRP and tRCD (24 cycles) for its row. Ending the phase
 there would leave the last reads of the chain for the next read phase. The
 DFI can therefore carry no command for up to tRP + tRFCsb + tRCD while a
 batch read waits for a refresh of its index, and the idle bound below is not
-claimed then.
+claimed then. The same holds while a batch read that hits its row waits for
+the column spacing of an earlier RD or WR, up to 255 clocks (64 cycles).
 
 The urgent owner is a starvation guard. ``age_cap`` is above the read
 latency bound under the zero-loss load, so U does not fire there. Outside

@@ -1743,8 +1743,8 @@ following cases count as holding the bus or waiting for a row:
   until scheduling resumes after it.
 * A refresh holds the bus while ``switch_ok`` is false, from its request
   until (tRFC + tRCD) / 4 + 8 cycles after it issues.
-* A batch read waits for its row until the timers of its RD are met after
-  its ACT, so tRCD counts as part of the wait.
+* A batch read waits for its row until the timers of its RD are met, tRCD
+  after its ACT and the column spacings included.
 
 Power-down and self-refresh
 ---------------------------

@@ -21,7 +21,6 @@ module eph_sched_batch
     input logic [Entries-1:0] rq_due,
     input logic [Entries-1:0][AgeWidth-1:0] rq_age,
     input logic [Entries-1:0][BankBits-1:0] rq_bank,
-    input logic [NumBanks-1:0] trcd_look,
 
     // mode and batch
     input eph_mode_e mode,
@@ -67,10 +66,7 @@ module eph_sched_batch
     output logic [BanksPerGroup-1:0] due_index,
     output logic [BanksPerGroup-1:0] read_index,
     output logic ref_due_hold,
-    output logic [5:0] floor_cost,
-
-    // for the assertions: batch reads waiting for a row or for tRCD
-    output logic batch_row_wait
+    output logic [5:0] floor_cost
 );
 
   // the scrub read is the last entry on the ECC build
@@ -414,14 +410,6 @@ module eph_sched_batch
   assign batch_any = (batch & counted) != '0;
   assign batch_all_hit = batch_any && batch_rows_open;
   assign batch_late = (batch & late) != '0;
-  // a batch read waits for its row until tRCD after the row's ACT has passed
-  always_comb begin
-    batch_row_wait = 1'b0;
-    for (int entry = 0; entry < Entries; entry++) begin
-      batch_row_wait |= batch_active && batch[entry] && rq_pending[entry] &&
-          !(rq_row_hit[entry] && trcd_look[rq_bank[entry]]);
-    end
-  end
   assign floor_cost = eph_floor_cost(capture_depth, other_depth);
 
 `ifndef SYNTHESIS

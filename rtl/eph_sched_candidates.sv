@@ -63,7 +63,6 @@ module eph_sched_candidates
     input logic [NumBanks-1:0] pre_look,
     input logic [NumBanks-1:0] rd_look,
     input logic [NumBanks-1:0] wr_look,
-    input logic [NumBanks-1:0] trcd_look,
     input logic [BanksPerGroup-1:0] refsb_look,
     input logic refab_look,
     input logic preab_look,
@@ -276,7 +275,6 @@ module eph_sched_candidates
       .rq_due(rq_due),
       .rq_age(rq_age),
       .rq_bank(rq_bank),
-      .trcd_look(trcd_look),
       .mode(mode),
       .batch_form(batch_form),
       .join_form(join_form),
@@ -309,8 +307,7 @@ module eph_sched_candidates
       .due_index(due_index),
       .read_index(read_index),
       .ref_due_hold(ref_due_hold),
-      .floor_cost(floor_cost),
-      .batch_row_wait(batch_row_wait)
+      .floor_cost(floor_cost)
   );
 
   // ready stage, one per queue
@@ -410,6 +407,9 @@ module eph_sched_candidates
       .timed_hit(rq_timed_hit),
       .bank(rq_bank)
   );
+
+  // a batch read waits for its row until it is a ready hit with the timers of its RD met
+  assign batch_row_wait = (batch & rq_pending & ~rq_timed_hit) != '0;
 
   // refresh and power candidates
   eph_sched_refresh_power u_refresh_power (

@@ -249,7 +249,6 @@ module eph_scheduler
       .pre_look(pre_look),
       .rd_look(rd_look),
       .wr_look(wr_look),
-      .trcd_look(trcd_look),
       .refsb_look(refsb_look),
       .refab_look(refab_look),
       .preab_look(preab_look),
@@ -477,7 +476,8 @@ module eph_scheduler
 
   // Bounds. Neither is claimed while the scheduler is held, a power state is requested or
   // held, an update is prepared (from its request on) or a refresh holds a new phase. The idle
-  // bound is not claimed either while a batch read waits for its row or for tRCD after its ACT.
+  // bound is not claimed either while a batch read waits for its row, which lasts until it is a
+  // ready hit with its RD's timers met (tRCD and the column spacings).
   // A ready hit counts once its bank index has no refresh request and its column timers are met.
   localparam logic [RqDepth-1:0] Scrub = (CFG.ecc != 0) ? {1'b1, (RqDepth - 1)'(0)} : '0;
 
