@@ -67,3 +67,40 @@
     drain(2000, "trcd wait");
     timing.trcd = trcd_reset;
   endtask
+
+  // With tCCD_L at 255 clocks, a Read phase's second batch read to an open row waits 64 cycles
+  // after the first RD of its bank group while write hits to another group wait. The idle bound
+  // is not claimed until that read's column timers are met.
+  task automatic test_batch_spacing_wait();
+    int w;
+    int first;
+    int second;
+    int gap;
+    int write_at;
+    logic [7:0] tccd_l_reset;
+    tccd_l_reset = timing.tccd_l;
+    timing.tccd_l = 8'd255;
+    restart("batch read waiting for tCCD_L beside write hits");
+    open_row(1, 2);
+    open_row(2, 4);
+    push(1, 2, 4, 1, w);
+    wait_issue(w, 300, "spacing wait");
+    step(70);
+    hold = 1'b1;
+    step(2);
+    push(0, 1, 2, 10, first);
+    push(0, 1, 2, 11, second);
+    step(4);
+    hold = 1'b0;
+    wait_mode(0, 300, "spacing wait");
+    for (int i = 0; i < 4; i++) push(1, 2, 4, 20 + i, w);
+    wait_issue(second, 400, "spacing wait");
+    gap = issue_time[second] - issue_time[first];
+    write_at = find_log(CmdWr, 2, issue_time[first]);
+    if (gap < 255 || (write_at != Never && write_at < issue_time[second]))
+      $fatal(1, "spacing wait: second RD %0d clocks after the first, switches%s", gap,
+             switch_list(0));
+    $display("  second RD %0d clocks after the first, switches%s", gap, switch_list(0));
+    drain(2000, "spacing wait");
+    timing.tccd_l = tccd_l_reset;
+  endtask

@@ -1926,6 +1926,7 @@ module tb_eph_scheduler;
     test_own_safe();
     test_prep_empty();
     test_batch_trcd_wait();
+    test_batch_spacing_wait();
     if (CFG.ecc != 0) test_scrub();
 
     if (violations != 0) $fatal(1, "%0d violations", violations);
