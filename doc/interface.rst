@@ -1745,6 +1745,9 @@ following cases count as holding the bus or waiting for a row:
   until (tRFC + tRCD) / 4 + 8 cycles after it issues.
 * A batch read waits for its row until the timers of its RD are met, tRCD
   after its ACT and the column spacings included.
+* The urgent owner, while it is a ready hit of the current mode and keeps
+  the mode, holds the bus until the timers of its column command are met,
+  unless another request of that mode is a ready hit with its timers met.
 
 Power-down and self-refresh
 ---------------------------

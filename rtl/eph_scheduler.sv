@@ -477,7 +477,8 @@ module eph_scheduler
   // Bounds. Neither is claimed while the scheduler is held, a power state is requested or
   // held, an update is prepared (from its request on) or a refresh holds a new phase. The idle
   // bound is not claimed either while a batch read waits for its row, which lasts until it is a
-  // ready hit with its RD's timers met (tRCD and the column spacings).
+  // ready hit with its RD's timers met (tRCD and the column spacings), nor while the urgent owner
+  // holds the mode with its timers unmet and no other request of the mode could issue.
   // A ready hit counts once its bank index has no refresh request and its column timers are met.
   localparam logic [RqDepth-1:0] Scrub = (CFG.ecc != 0) ? {1'b1, (RqDepth - 1)'(0)} : '0;
 
@@ -486,6 +487,7 @@ module eph_scheduler
   logic [RqDepth-1:0] rq_free_hit;
   logic bus_free;
   logic hit_waits;
+  logic owner_holds;
   logic owner_waits;
   logic owner_issued;
   logic owner_same;
@@ -514,12 +516,18 @@ module eph_scheduler
     // tRFC). The refresh holds the bus there.
     bus_free = !hold && !pwr_hold && !pwr_valid && !update_prepare &&
         !(!switch_ok && (ref_valid || refresh_recent != 0));
-    hit_waits = bus_free && (wq_free_hit != '0 || rq_free_hit != '0) && !batch_row_wait;
 
     // the urgent owner, a ready hit of the current mode with its timers met
     owner_waits = bus_free && owner_valid && owner_read != mode_write &&
         (owner_read ? rq_free_hit[owner_entry[RqIndexWidth-1:0]] :
                       wq_free_hit[owner_entry[WqIndexWidth-1:0]]);
+
+    // An owner that is a ready hit of the current mode keeps the mode, as in the mode machine,
+    // so hits of the other queue cannot issue while it waits for its column spacing.
+    owner_holds = owner_valid && owner_hit && owner_read != mode_write && !owner_waits &&
+        (mode_write ? wq_free_hit == '0 : rq_free_hit == '0);
+    hit_waits = bus_free && (wq_free_hit != '0 || rq_free_hit != '0) && !batch_row_wait &&
+        !owner_holds;
     owner_issued = col_issue_valid && col_issue.write == !owner_read &&
         col_issue.entry == owner_entry;
     owner_same = owner_last == {owner_valid, owner_read, owner_entry};

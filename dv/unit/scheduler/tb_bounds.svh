@@ -104,3 +104,37 @@
     drain(2000, "spacing wait");
     timing.tccd_l = tccd_l_reset;
   endtask
+
+  // With tCCD_L_WR at 255 clocks, an urgent write waits 64 cycles after the WR before it in its
+  // bank group while a read hit waits. The owner holds Write, so W4 does not fire, and the idle
+  // bound is not claimed until the owner's timers are met.
+  task automatic test_urgent_spacing_wait();
+    int first;
+    int owner;
+    int read;
+    int read_at;
+    logic [7:0] tccd_l_wr_reset;
+    logic [11:0] age_cap_reset;
+    tccd_l_wr_reset = timing.tccd_l_wr;
+    age_cap_reset = policy.age_cap;
+    timing.tccd_l_wr = 8'd255;
+    restart("urgent write waiting for tCCD_L_WR beside a read hit");
+    open_row(1, 2);
+    open_row(2, 4);
+    step(40);
+    policy.age_cap = 12'd4;
+    push(1, 2, 4, 1, first);
+    push(1, 2, 4, 2, owner);
+    wait_issue(first, 300, "urgent spacing");
+    push(0, 1, 2, 10, read);
+    wait_issue(owner, 400, "urgent spacing");
+    read_at = issue_time.exists(read) ? issue_time[read] : Never;
+    if (issue_time[owner] - issue_time[first] < 255 || (read_at != Never && read_at < issue_time[owner]))
+      $fatal(1, "urgent spacing: WR %0d clocks after the first, read at %0d, switches%s",
+             issue_time[owner] - issue_time[first], read_at, switch_list(0));
+    $display("  owner's WR %0d clocks after the first, switches%s",
+             issue_time[owner] - issue_time[first], switch_list(0));
+    policy.age_cap = age_cap_reset;
+    drain(2000, "urgent spacing");
+    timing.tccd_l_wr = tccd_l_wr_reset;
+  endtask

@@ -1927,6 +1927,7 @@ module tb_eph_scheduler;
     test_prep_empty();
     test_batch_trcd_wait();
     test_batch_spacing_wait();
+    test_urgent_spacing_wait();
     if (CFG.ecc != 0) test_scrub();
 
     if (violations != 0) $fatal(1, "%0d violations", violations);
