@@ -20,6 +20,7 @@
 `include "capture/timing_rule_cases.svh"
 `include "capture/init_table_cases.svh"
 `include "capture/refresh_rule_cases.svh"
+`include "capture/spacing_cases.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -73,5 +74,7 @@
   `EPH_TEST(urgent_capture_writes)
   `EPH_TEST(capture_refresh_update_prepare)
   `EPH_TEST(near_late_other_refresh)
+  `EPH_TEST(urgent_owner_spacing)
+  `EPH_TEST(max_timing_set)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);
