@@ -299,6 +299,8 @@ module eph_dmc
   logic init_active;
   logic ctrl_due;
   logic refresh_owed;
+  logic refresh_owed_q;
+  logic reads_queued;
   logic refresh_settled;
   logic refresh_at_limit;
   logic refresh_pay_only;
@@ -398,6 +400,8 @@ module eph_dmc
       .fill_done(fill_done),
       .rmw_issue(rmw_issue),
       .writes_busy(writes_busy),
+      .refresh_owed(refresh_owed_q),
+      .reads_queued(reads_queued),
       .irq(irq)
   );
 
@@ -644,6 +648,16 @@ module eph_dmc
       .col_issue(col_issue)
   );
 
+  // read queue not empty, registered for the register unit
+  eph_stage #(
+      .data_t(logic)
+  ) u_reads_queued_stage (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .in_data(rq_count != '0),
+      .out_data(reads_queued)
+  );
+
   // scheduling
   eph_scheduler #(
       .CFG(CFG)
@@ -749,6 +763,7 @@ module eph_dmc
       .pay_only(refresh_pay_only),
       .self_refresh(self_refresh),
       .owed(refresh_owed),
+      .owed_q(refresh_owed_q),
       .settled(refresh_settled),
       .at_limit(refresh_at_limit),
       .ref_valid(ref_valid),

@@ -37,6 +37,7 @@ module eph_refresh
     input  logic pay_only,
     input  logic self_refresh,
     output logic owed,
+    output logic owed_q,
     output logic settled,
     output logic at_limit,
 
@@ -216,6 +217,20 @@ module eph_refresh
       if ((debt > 0) && (8'(debt) > max_postpone)) begin
         max_postpone <= 8'(debt);
       end
+    end
+  end
+
+  // Follows owed in the same cycle, from the debt's next value, because the register unit's
+  // refusal sits on the APB access path and takes it only from a flop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= 1'b0;
+    end else if (!enable || self_refresh) begin
+      owed_q <= 1'b0;
+    end else if (tick && !paid && (debt != DebtMax)) begin
+      owed_q <= debt >= 0;
+    end else if (paid && !tick) begin
+      owed_q <= debt > 8'sd1;
     end
   end
 
@@ -476,6 +491,9 @@ module eph_refresh
       take_own && pick_found |-> capturing_q && (pick_index == next_q));
   eph_refresh_own_forced_at_limit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) own_forced |-> at_limit);
+
+  eph_refresh_owed_flop :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) owed_q == owed);
 
   eph_refresh_none_before_enable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !enable |-> debt == '0 && !$rose(ref_valid));

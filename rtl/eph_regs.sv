@@ -84,6 +84,10 @@ module eph_regs
     input logic rmw_issue,
     input logic writes_busy,
 
+    // refresh account and read queue, registered at the top
+    input logic refresh_owed,
+    input logic reads_queued,
+
     output logic irq
 );
 
@@ -110,6 +114,7 @@ module eph_regs
 
   logic [3:0] load_error;
   logic arm_too_large;
+  logic spacings_differ;
   logic load_accept;
   logic fill_accept;
   logic staging_write;
@@ -232,6 +237,7 @@ module eph_regs
       .addr_counter_clear(addr_counter_clear),
       .load_error(load_error),
       .arm_too_large(arm_too_large),
+      .spacings_differ(spacings_differ),
       .timing_loaded(timing_loaded),
       .scrub_empty(scrub_empty),
       .cmd_arm(cmd_arm),
@@ -255,6 +261,8 @@ module eph_regs
       .writes_busy(writes_busy),
       .fill_busy(fill_busy),
       .cmd_fill(cmd_fill),
+      .refresh_owed(refresh_owed),
+      .reads_queued(reads_queued),
       .loss_event(loss_event),
       .order_error_event(order_error_event),
       .trigger_event(trigger_event),
@@ -282,6 +290,7 @@ module eph_regs
       .load(load_accept),
       .load_error(load_error),
       .arm_too_large(arm_too_large),
+      .spacings_differ(spacings_differ),
       .timing(timing),
       .policy(policy),
       .buffer_cfg(buffer_cfg),

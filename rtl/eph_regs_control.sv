@@ -27,6 +27,7 @@ module eph_regs_control
     // settings
     input logic [3:0] load_error,
     input logic arm_too_large,
+    input logic spacings_differ,
     input logic timing_loaded,
     input logic scrub_empty,
 
@@ -54,6 +55,8 @@ module eph_regs_control
     input logic writes_busy,
     input logic fill_busy,
     input logic cmd_fill,
+    input logic refresh_owed,
+    input logic reads_queued,
 
     // events
     input logic [CFG.num_streams-1:0] loss_event,
@@ -155,6 +158,8 @@ module eph_regs_control
       cmd_refusal = ErrCommand;
     end else if (pwdata[CmdLoadTiming]) begin
       if (settings_locked || writes_state || fill_running) begin
+        cmd_refusal = ErrLocked;
+      end else if (spacings_differ && (refresh_owed || reads_queued)) begin
         cmd_refusal = ErrLocked;
       end else begin
         cmd_refusal = error_e'(load_error);
@@ -367,6 +372,14 @@ module eph_regs_control
       cmd_write && cmd_one_hot && settings_locked &&
       (pwdata[CmdLoadTiming] || pwdata[CmdRunInit] || pwdata[CmdArm] || (Ecc && pwdata[CmdFill]))
       |-> cmd_refusal == ErrLocked);
+  // a changed set holds the bus, so it waits for a paid refresh account and an empty read queue
+  eph_regs_control_changed_set_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      load_accept |-> !spacings_differ || !(refresh_owed || reads_queued));
+  eph_regs_control_unchanged_set_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cmd_write && (pwdata == 32'(1 << CmdLoadTiming)) && !spacings_differ &&
+      (cmd_refusal == ErrLocked) |-> settings_locked || writes_state || fill_running);
   eph_regs_control_run_init_locks :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_run_init || init_waiting |-> settings_locked && !staging_write && !table_write_en);

@@ -17,6 +17,7 @@ module eph_settings
     input logic load,
     output logic [3:0] load_error,
     output logic arm_too_large,
+    output logic spacings_differ,
 
     // applied set
     output eph_timing_t timing,
@@ -172,7 +173,6 @@ module eph_settings
   /* verilator lint_on UNUSEDSIGNAL */
 
   eph_timing_t staged_timing;
-  logic spacings_differ;
   eph_policy_t staged_policy;
   eph_buffer_cfg_t staged_buffer;
   eph_hash_t staged_hash;
@@ -492,6 +492,12 @@ module eph_settings
   eph_settings_new_on_change :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       timing_new == (spacing_fields(timing) != spacing_fields($past(timing))));
+  // the checks and the compare are current in any cycle after one without a staging write or load
+  eph_settings_checks_current :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $past(!write_en && !load) |->
+      (load_error == check_staging(staged_timing, staged_policy, staged_buffer, staged_scrub)) &&
+      (spacings_differ == (spacing_fields(staged_timing) != spacing_fields(timing))));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -55,6 +55,7 @@ module tb_eph_power;
   logic ref_done_valid;
   eph_ref_req_t ref_done;
   /* verilator lint_off UNUSEDSIGNAL */
+  logic refresh_owed_q;
   logic [BanksPerGroup-1:0] ref_pending_index;
   logic [BanksPerGroup-1:0] ref_urgent_index;
   logic [7:0] max_postpone;
@@ -99,6 +100,7 @@ module tb_eph_power;
       .pay_only(refresh_pay_only),
       .self_refresh(self_refresh),
       .owed(refresh_owed),
+      .owed_q(refresh_owed_q),
       .settled(refresh_settled),
       .at_limit(refresh_at_limit),
       .ref_valid(ref_valid),
