@@ -35,6 +35,7 @@ module tb_eph_regs_control;
   logic addr_staging = 1'b0;
   logic addr_cmd = 1'b0;
   logic addr_irq_status = 1'b0;
+  logic [ApbAddrWidth-1:0] paddr = '0;
 
   // status seen by the refusals
   logic [3:0] load_error = '0;
@@ -51,6 +52,33 @@ module tb_eph_regs_control;
   logic writes_busy = 1'b0;
   logic fill_busy = 1'b0;
   logic cmd_fill;
+  logic refresh_owed = 1'b0;
+  logic reads_queued = 1'b0;
+
+  // the compare comes from the settings register, or from the testbench in the random case
+  logic from_settings = 1'b0;
+  logic differ_driven = 1'b0;
+  logic settings_differ;
+  logic spacings_differ;
+  logic [3:0] settings_load_error;
+  eph_timing_t timing;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic settings_arm_too_large;
+  eph_policy_t policy;
+  eph_buffer_cfg_t buffer_cfg;
+  eph_hash_t hash;
+  logic settings_loaded;
+  logic timing_new;
+  logic [6:0] init_length;
+  logic [31:0] staging_read_data;
+  logic staging_hit;
+  eph_burst_addr_t scrub_base;
+  logic [BurstAddrWidth-1:0] scrub_size;
+  logic [23:0] scrub_interval;
+  logic [15:0] scrub_wait;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign spacings_differ = from_settings ? settings_differ : differ_driven;
 
   logic cmd_arm;
   logic cmd_disarm;
@@ -90,6 +118,7 @@ module tb_eph_regs_control;
       .addr_counter_clear(1'b0),
       .load_error(load_error),
       .arm_too_large(arm_too_large),
+      .spacings_differ(spacings_differ),
       .timing_loaded(timing_loaded),
       .scrub_empty(scrub_empty),
       .cmd_arm(cmd_arm),
@@ -113,6 +142,8 @@ module tb_eph_regs_control;
       .writes_busy(writes_busy),
       .fill_busy(fill_busy),
       .cmd_fill(cmd_fill),
+      .refresh_owed(refresh_owed),
+      .reads_queued(reads_queued),
       .loss_event('0),
       .order_error_event('0),
       .trigger_event(1'b0),
@@ -124,6 +155,22 @@ module tb_eph_regs_control;
       .irq_enable_value(irq_enable_value),
       .cmd_error_value(cmd_error_value),
       .irq(irq)
+  );
+
+  eph_settings #(
+      .CFG(CFG)
+  ) u_settings (
+      .write_en(staging_write),
+      .addr(paddr),
+      .write_data(pwdata),
+      .read_data(staging_read_data),
+      .hit(staging_hit),
+      .load(load_accept),
+      .load_error(settings_load_error),
+      .arm_too_large(settings_arm_too_large),
+      .spacings_differ(settings_differ),
+      .timing_loaded(settings_loaded),
+      .*
   );
 
   // the FILL pulse comes back from the ECC registers one cycle after the access
@@ -140,9 +187,12 @@ module tb_eph_regs_control;
     bit locked = !idle_or_done || init_busy || init_waiting || cmd_run_init;
     bit writes = writes_busy || (capture_state == CapStopping);
     bit fill = cmd_fill || fill_busy;
+    // read the compare's source, because the net takes a change made in this step only later
+    bit differ = from_settings ? settings_differ : differ_driven;
     if (word[31:6] != '0 || !$onehot(word[5:0])) return 10;
     if (word[CmdLoadTiming]) begin
       if (locked || writes || fill) return 1;
+      if (differ && (refresh_owed || reads_queued)) return 1;
       return int'(load_error);
     end
     if (word[CmdRunInit]) begin
@@ -248,6 +298,22 @@ module tb_eph_regs_control;
         ));
   endtask
 
+  // quiet status, with init done or not
+  task automatic calm_status(input bit done);
+    capture_state = CapIdle;
+    timing_loaded = 1'b1;
+    phy_ready = 1'b1;
+    init_busy = 1'b0;
+    init_waiting = 1'b0;
+    init_done = done;
+    arm_ok = 1'b1;
+    arm_too_large = 1'b0;
+    update_busy = 1'b0;
+    writes_busy = 1'b0;
+    load_error = '0;
+    scrub_empty = 1'b0;
+  endtask
+
   task automatic settle();
     fill_busy = 1'b0;
     wait_cycles(2);
@@ -305,18 +371,7 @@ module tb_eph_regs_control;
   task automatic case_run_init_waits(input bit first);
     string run = first ? "first RUN_INIT" : "later RUN_INIT";
     settle();
-    capture_state = CapIdle;
-    timing_loaded = 1'b1;
-    phy_ready = 1'b1;
-    init_busy = 1'b0;
-    init_waiting = 1'b0;
-    init_done = !first;
-    arm_ok = 1'b1;
-    arm_too_large = 1'b0;
-    update_busy = 1'b0;
-    writes_busy = 1'b0;
-    load_error = '0;
-    scrub_empty = 1'b0;
+    calm_status(!first);
     wait_cycles(2);
     other_write(1'b0, 32'(1 << IrqInitDone), 1'b0, "IRQ_STATUS.INIT_DONE cleared");
     check_init_flags(1'b0, !first, 1'b0, {run, ": before RUN_INIT"});
@@ -367,6 +422,80 @@ module tb_eph_regs_control;
     settle();
   endtask
 
+  // one staging write, then the setup cycle of the next transfer
+  task automatic stage(input logic [11:0] addr, input logic [31:0] data, input string what);
+    paddr = addr;
+    other_write(1'b1, data, 1'b0, what);
+    paddr = '0;
+    wait_cycles(1);
+  endtask
+
+  // LOAD_TIMING at the shortest spacing from the transfer before, checked against its own code
+  task automatic load(input bit owed, input bit queued, input int code, input string what);
+    refresh_owed = owed;
+    reads_queued = queued;
+    command(32'(1 << CmdLoadTiming), what);
+    check(int'(cmd_error_value) == code, $sformatf(
+          "%s: code %0d, %0d expected", what, cmd_error_value, code));
+    refresh_owed = 1'b0;
+    reads_queued = 1'b0;
+    wait_cycles(1);
+  endtask
+
+  // A set that changes a spacing waits for a paid refresh account and an empty read queue, and
+  // any other set does not. Each LOAD_TIMING follows the staging write or load that decides it by
+  // the shortest APB spacing, so the registered compare must be current in its access phase.
+  task automatic case_changed_set_held();
+    eph_timing_t reset_set;
+    eph_timing_t changed;
+    reset_set = EphTimingDdr5_4800;
+    changed = reset_set;
+    changed.trp = 8'd21;
+    changed.trcd = 8'd26;
+    changed.tras = 8'd43;
+    changed.trc = 8'd65;
+    changed.tcl = 8'd55;
+    changed.tcwl = 8'd54;
+    changed.twr = 8'd46;
+    settle();
+    calm_status(1'b1);
+    from_settings = 1'b1;
+    wait_cycles(1);
+
+    stage(12'h068, 32'd4096, "buffer size staged");
+    check(settings_load_error == 4'd0, "staged set fails its checks");
+    load(1'b1, 1'b1, 0, "buffer change while owed and reads queued");
+
+    stage(12'h040, {changed.trp, changed.trcd, changed.tcwl, changed.tcl}, "changed tCL word");
+    load(1'b1, 1'b0, 1, "changed set while owed");
+    load(1'b0, 1'b1, 1, "changed set while reads queued");
+    check(timing == reset_set, "refused set applied");
+
+    stage(12'h040, {reset_set.trp, reset_set.trcd, reset_set.tcwl, reset_set.tcl},
+          "tCL word restored");
+    load(1'b1, 1'b1, 0, "restored set while owed and reads queued");
+
+    stage(12'h040, {changed.trp, changed.trcd, changed.tcwl, changed.tcl}, "changed tCL word");
+    stage(12'h044, {changed.trrd_l, changed.trrd_s, changed.trc, changed.tras}, "changed tRAS word");
+    stage(12'h04c, {changed.trtp, changed.twtr_l, changed.twtr_s, changed.twr}, "changed tWR word");
+    load(1'b0, 1'b0, 0, "changed set with no debt and no read");
+    check(timing == changed, "changed set not applied");
+    load(1'b1, 1'b1, 0, "same set again while owed and reads queued");
+
+    changed.trefi = reset_set.trefi + 16'd320;
+    stage(12'h054, {8'd0, changed.trefsbrd, changed.trefi}, "tREFI changed");
+    load(1'b1, 1'b1, 0, "tREFI change while owed and reads queued");
+    check(timing == changed, "tREFI change not applied");
+
+    changed.fgr_mode = 1'b0;
+    stage(12'h05c, 32'h0000_0040, "refresh mode changed");
+    load(1'b1, 1'b1, 0, "refresh mode change while owed and reads queued");
+    check(timing == changed, "refresh mode change not applied");
+
+    from_settings = 1'b0;
+    settle();
+  endtask
+
   // every command against random status, with the status weighted toward single faults
   task automatic case_random(input int count);
     logic [31:0] word;
@@ -387,6 +516,9 @@ module tb_eph_regs_control;
       arm_too_large = $urandom_range(0, 4) == 0;
       scrub_empty = $urandom_range(0, 4) == 0;
       load_error = ($urandom_range(0, 2) == 0) ? 4'($urandom_range(2, 5)) : 4'd0;
+      differ_driven = $urandom_range(0, 1) != 0;
+      refresh_owed = $urandom_range(0, 2) == 0;
+      reads_queued = $urandom_range(0, 2) == 0;
       pick = $urandom_range(0, 7);
       if (pick == 6) word = 32'($urandom_range(0, 63));
       else if (pick == 7) word = $urandom;
@@ -407,6 +539,7 @@ module tb_eph_regs_control;
     case_table_commands();
     case_run_init_waits(1'b1);
     case_run_init_waits(1'b0);
+    case_changed_set_held();
     case_random(20_000);
     for (int code = 0; code <= 10; code++) begin
       $display("code %0d: %0d", code, refusals[code]);
