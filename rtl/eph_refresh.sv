@@ -75,7 +75,10 @@ module eph_refresh
 
   logic [ClockWidth-1:0] interval_clocks;
   logic [ClockWidth-1:0] clocks_next;
+  logic [15:0] interval_trefi;
+  logic [15:0] interval_end;
   logic tick;
+  logic debt_positive;
   logic signed [DebtWidth-1:0] debt;
   logic signed [DebtWidth-1:0] limit;
   logic [Indices-1:0] round_done;
@@ -161,16 +164,23 @@ module eph_refresh
   end
 
   // tREFI in DRAM clocks, four per cycle
+  // The interval running when LOAD_TIMING raises tREFI still ends at the old value, as in the
+  // device's account. A count at or above a lowered tREFI gives one tick and starts again from zero.
+  assign interval_end = (timing.trefi < interval_trefi) ? timing.trefi : interval_trefi;
   assign clocks_next = interval_clocks + ClockWidth'(DfiPhases);
-  assign tick = enable && !self_refresh && (clocks_next >= ClockWidth'(timing.trefi));
+  assign tick = enable && !self_refresh && (clocks_next >= ClockWidth'(interval_end));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interval_clocks <= '0;
+      interval_trefi <= '1;
     end else if (!enable || self_refresh) begin
       interval_clocks <= '0;
+      interval_trefi <= timing.trefi;
     end else if (tick) begin
-      interval_clocks <= clocks_next - ClockWidth'(timing.trefi);
+      interval_clocks <= (interval_clocks >= ClockWidth'(interval_end)) ? '0 :
+          clocks_next - ClockWidth'(interval_end);
+      interval_trefi <= timing.trefi;
     end else begin
       interval_clocks <= clocks_next;
     end
@@ -183,7 +193,7 @@ module eph_refresh
     end else begin
       force_near <= enable && !self_refresh && !tick &&
           ((ClockWidth + 1)'(clocks_next) + (ClockWidth + 1)'(DfiPhases * ForceLead) >=
-           (ClockWidth + 1)'(timing.trefi));
+           (ClockWidth + 1)'(interval_end));
     end
   end
 
@@ -220,19 +230,22 @@ module eph_refresh
     end
   end
 
-  // Follows owed in the same cycle, from the debt's next value, because the register unit's
-  // refusal sits on the APB access path and takes it only from a flop.
+  // The register unit's refusal sits on the APB access path, so it takes owed from a flop that
+  // follows the debt's next value. The power state masks the first self-refresh cycle, in which
+  // a round that fell due during the entry is still counted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed_q <= 1'b0;
+      debt_positive <= 1'b0;
     end else if (!enable || self_refresh) begin
-      owed_q <= 1'b0;
+      debt_positive <= 1'b0;
     end else if (tick && !paid && (debt != DebtMax)) begin
-      owed_q <= debt >= 0;
+      debt_positive <= debt >= 0;
     end else if (paid && !tick) begin
-      owed_q <= debt > 8'sd1;
+      debt_positive <= debt > 8'sd1;
     end
   end
+
+  assign owed_q = debt_positive && !self_refresh;
 
   // request choice
   assign limit = DebtWidth'({1'b0, policy.refresh_limit});
@@ -492,8 +505,18 @@ module eph_refresh
   eph_refresh_own_forced_at_limit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) own_forced |-> at_limit);
 
+  // the refusal's flag is exact, and low in self-refresh
   eph_refresh_owed_flop :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) owed_q == owed);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      owed_q == (owed && !self_refresh));
+  // a lowered tREFI gives one tick, never one a cycle
+  eph_refresh_one_tick_on_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tick && (interval_clocks >= ClockWidth'(timing.trefi)) |=> interval_clocks == '0 && !tick);
+  // no interval outlasts the tREFI it began with
+  eph_refresh_interval_no_lag :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      enable && !self_refresh |-> interval_clocks < ClockWidth'(interval_trefi));
 
   eph_refresh_none_before_enable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !enable |-> debt == '0 && !$rose(ref_valid));

@@ -54,8 +54,8 @@ module tb_eph_power;
   eph_ref_req_t ref_req;
   logic ref_done_valid;
   eph_ref_req_t ref_done;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic refresh_owed_q;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [BanksPerGroup-1:0] ref_pending_index;
   logic [BanksPerGroup-1:0] ref_urgent_index;
   logic [7:0] max_postpone;
@@ -200,6 +200,10 @@ module tb_eph_power;
       end
     end
   end
+
+  // tREFI ticks of the refresh unit
+  longint ticks[$];
+  always @(posedge clk) if (rst_n && u_refresh.tick) ticks.push_back(cycle);
 
   // entries placed in the cycle after their withdrawal
   int late_done = 0;
@@ -376,6 +380,59 @@ module tb_eph_power;
     check(active, "not active after tXS");
     init_active = 1'b0;
     $display("self-refresh: PDE %0d, PDX %0d, SRE %0d, SRX %0d", pde, pdx, sre, srx);
+  endtask
+
+  // A round that falls due while SRE waits is still in the debt in the first self-refresh cycle,
+  // and the flag the register unit takes is low there.
+  task automatic case_owed_at_sre();
+    bit owed_seen = 0;
+    restart(0, 100);
+    power_stall = 1;
+    while (!u_power.sre_requested) wait_cycles(1);
+    while (u_refresh.debt <= 0) wait_cycles(1);
+    power_stall = 0;
+    for (int i = 0; i < 40; i++) begin
+      wait_cycles(1);
+      if (self_refresh) begin
+        check(!refresh_owed_q, "owed flag high in self-refresh");
+        owed_seen |= refresh_owed;
+      end else begin
+        check(refresh_owed_q == refresh_owed, "owed flag differs from the debt outside self-refresh");
+      end
+    end
+    check(self_refresh && owed_seen, "no round owed in the first self-refresh cycle");
+  endtask
+
+  // LOAD_TIMING keeps the interval count. A tREFI lowered to at most the count gives one tick and
+  // a whole interval after it, and a raised one lets the running interval end at the old value.
+  task automatic case_trefi_change();
+    int seen;
+    longint changed;
+    longint last;
+    longint after[$];
+    restart(0, 0);
+    ticks.delete();
+    while (ticks.size() == 0) wait_cycles(1);
+    wait_cycles(75);
+    timing.trefi = 16'd100;
+    changed = cycle;
+    wait_cycles(40);
+    after = ticks.find(t) with (t >= changed);
+    check(after.size() == 2 && after[0] == changed && after[1] - after[0] == 25,
+          $sformatf("ticks at %p after tREFI 400 was lowered to 100 at cycle %0d", after, changed));
+
+    seen = ticks.size();
+    while (ticks.size() == seen) wait_cycles(1);
+    last = ticks[$];
+    wait_cycles(10);
+    timing.trefi = 16'd400;
+    changed = cycle;
+    wait_cycles(150);
+    after = ticks.find(t) with (t >= changed);
+    check(after.size() == 2 && after[0] == last + 25 && after[1] - after[0] == 100,
+          $sformatf("ticks at %p after tREFI 100 was raised to 400 at cycle %0d, last tick %0d",
+                    after, changed, last));
+    $display("tREFI change: one tick on lowering, the running interval kept on raising");
   endtask
 
   // owed rounds are paid before SRE, and a request meanwhile cancels the entry
@@ -1038,6 +1095,8 @@ module tb_eph_power;
     case_power_down_wake();
     case_self_refresh();
     case_self_refresh_cancel();
+    case_owed_at_sre();
+    case_trefi_change();
     case_update_in_power_down();
     case_ctrl_update_wake();
     case_disabled();
