@@ -115,6 +115,7 @@ module eph_regs
   logic [3:0] load_error;
   logic arm_too_large;
   logic spacings_differ;
+  logic refresh_differ;
   logic load_accept;
   logic fill_accept;
   logic staging_write;
@@ -238,6 +239,7 @@ module eph_regs
       .load_error(load_error),
       .arm_too_large(arm_too_large),
       .spacings_differ(spacings_differ),
+      .refresh_differ(refresh_differ),
       .timing_loaded(timing_loaded),
       .scrub_empty(scrub_empty),
       .cmd_arm(cmd_arm),
@@ -291,6 +293,7 @@ module eph_regs
       .load_error(load_error),
       .arm_too_large(arm_too_large),
       .spacings_differ(spacings_differ),
+      .refresh_differ(refresh_differ),
       .timing(timing),
       .policy(policy),
       .buffer_cfg(buffer_cfg),

@@ -28,6 +28,7 @@ module eph_regs_control
     input logic [3:0] load_error,
     input logic arm_too_large,
     input logic spacings_differ,
+    input logic refresh_differ,
     input logic timing_loaded,
     input logic scrub_empty,
 
@@ -118,6 +119,9 @@ module eph_regs_control
   logic table_refused;
   logic write_refused;
 
+  logic hold_refused;
+  logic rerun_refused;
+
   logic cmd_write;
   logic cmd_one_hot;
   error_e cmd_refusal;
@@ -148,6 +152,13 @@ module eph_regs_control
   assign writes_state = writes_busy || (capture_state == CapStopping);
   assign fill_running = Ecc && (cmd_fill || fill_busy);
 
+  // A changed spacing, and an init table after the first, flush every timer and hold the bus. A
+  // hold may not meet a queued read or a round owed, and the refresh pace and limit may change
+  // only with nothing owed.
+  assign hold_refused = (spacings_differ && (refresh_owed || reads_queued)) ||
+      (refresh_differ && refresh_owed);
+  assign rerun_refused = init_done && (refresh_owed || reads_queued);
+
   // command decode and refusal
   assign cmd_write = write_access && addr_cmd;
   assign cmd_one_hot = (pwdata[31:CmdBits] == '0) && $onehot(pwdata[CmdBits-1:0]);
@@ -159,13 +170,13 @@ module eph_regs_control
     end else if (pwdata[CmdLoadTiming]) begin
       if (settings_locked || writes_state || fill_running) begin
         cmd_refusal = ErrLocked;
-      end else if (spacings_differ && (refresh_owed || reads_queued)) begin
+      end else if (hold_refused) begin
         cmd_refusal = ErrLocked;
       end else begin
         cmd_refusal = error_e'(load_error);
       end
     end else if (pwdata[CmdRunInit]) begin
-      if (!idle_or_done || init_running || update_busy || fill_running) begin
+      if (!idle_or_done || init_running || update_busy || fill_running || rerun_refused) begin
         cmd_refusal = ErrLocked;
       end else if (!timing_loaded) begin
         cmd_refusal = ErrNoTiming;
@@ -376,10 +387,22 @@ module eph_regs_control
   eph_regs_control_changed_set_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       load_accept |-> !spacings_differ || !(refresh_owed || reads_queued));
+  eph_regs_control_refresh_fields_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      load_accept |-> !refresh_differ || !refresh_owed);
   eph_regs_control_unchanged_set_not_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      cmd_write && (pwdata == 32'(1 << CmdLoadTiming)) && !spacings_differ &&
+      cmd_write && (pwdata == 32'(1 << CmdLoadTiming)) &&
+      !(spacings_differ && reads_queued) && !((spacings_differ || refresh_differ) && refresh_owed) &&
       (cmd_refusal == ErrLocked) |-> settings_locked || writes_state || fill_running);
+  // an init table after the first also flushes every timer
+  eph_regs_control_rerun_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cmd_accept && pwdata[CmdRunInit] && init_done |-> !refresh_owed && !reads_queued);
+  eph_regs_control_first_init_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cmd_write && (pwdata == 32'(1 << CmdRunInit)) && !init_done && (cmd_refusal == ErrLocked)
+      |-> !idle_or_done || init_running || update_busy || fill_running);
   eph_regs_control_run_init_locks :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_run_init || init_waiting |-> settings_locked && !staging_write && !table_write_en);

@@ -18,6 +18,7 @@ module eph_settings
     output logic [3:0] load_error,
     output logic arm_too_large,
     output logic spacings_differ,
+    output logic refresh_differ,
 
     // applied set
     output eph_timing_t timing,
@@ -118,6 +119,20 @@ module eph_settings
   localparam logic [7:0] MinCwl = 8'd16;
   localparam logic [7:0] MinCl = 8'd8;
   localparam logic [7:0] MaxLatency = 8'd128;
+  // Longest flush load other than tXS, tRFC and tRFCsb (tCWL + 8 + tWR at their largest), and the
+  // clocks from the LOAD_TIMING access to the end of the hold beside the flush load, with a cycle
+  // to spare for the tick's rounding. At most one tick then falls in the hold.
+  localparam logic [10:0] LongestSpacing = 11'd391;
+  localparam logic [10:0] HoldMargin = 11'd22;
+
+  function automatic logic [10:0] hold_window(input eph_timing_t t);
+    logic [10:0] longest;
+    longest = LongestSpacing;
+    if ({1'b0, t.txs} > longest) longest = {1'b0, t.txs};
+    if ({1'b0, t.trfc} > longest) longest = {1'b0, t.trfc};
+    if ({1'b0, t.trfcsb} > longest) longest = {1'b0, t.trfcsb};
+    return longest + HoldMargin;
+  endfunction
 
   function automatic logic [3:0] check_staging(input eph_timing_t t, input eph_policy_t p,
                                                input eph_buffer_cfg_t b, input scrub_t s);
@@ -133,7 +148,7 @@ module eph_settings
     timing_bad = ({1'b0, t.trc} < ras_rp) || (t.tras < t.trcd) || (t.tccd_l < t.tccd_s) ||
         (t.trrd_l < t.trrd_s) || (t.twtr_l < t.twtr_s) || (cl_10 <= {1'b0, t.tcwl}) ||
         (t.tcl == '0) || (t.tcwl == '0) || (t.trcd == '0) || (t.trp == '0) ||
-        (t.tccd_s == '0) || (t.trefi == '0) || (t.trefi <= {6'd0, t.trfc}) ||
+        (t.tccd_s == '0) || (t.trefi == '0) || (t.trefi <= {5'd0, hold_window(t)}) ||
         (t.txp == '0) || (t.txs == '0) || (t.tpd == '0) || (t.tcsr == '0) ||
         (t.tcwl < MinCwl) || (t.tcl < MinCl) || (t.tcwl > MaxLatency) || (t.tcl > MaxLatency);
     if (timing_bad) begin
@@ -393,7 +408,19 @@ module eph_settings
     return fields;
   endfunction
 
-  // The checks and the compare with the working set are registered to keep them
+  // the fields that set the refresh account's pace and limit
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic refresh_fields_differ(input eph_timing_t staged_set,
+                                                 input eph_policy_t staged_limits,
+                                                 input eph_timing_t working_set,
+                                                 input eph_policy_t working_limits);
+    return (staged_set.trefi != working_set.trefi) ||
+        (staged_set.fgr_mode != working_set.fgr_mode) ||
+        (staged_limits.refresh_limit != working_limits.refresh_limit);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The checks and the compares with the working set are registered to keep them
   // off the APB access path. They are always current at a CMD access because
   // every access has a setup cycle.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -401,10 +428,12 @@ module eph_settings
       load_error <= check_staging(EphTimingDdr5_4800, PolicyReset, BufferReset, ScrubReset);
       arm_too_large <= arm_size_exceeded(BufferReset);
       spacings_differ <= 1'b0;
+      refresh_differ <= 1'b0;
     end else begin
       load_error <= check_staging(staged_timing, staged_policy, staged_buffer, staged_scrub);
       arm_too_large <= arm_size_exceeded(buffer_cfg);
       spacings_differ <= spacing_fields(staged_timing) != spacing_fields(timing);
+      refresh_differ <= refresh_fields_differ(staged_timing, staged_policy, timing, policy);
     end
   end
 
@@ -497,7 +526,15 @@ module eph_settings
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       $past(!write_en && !load) |->
       (load_error == check_staging(staged_timing, staged_policy, staged_buffer, staged_scrub)) &&
-      (spacings_differ == (spacing_fields(staged_timing) != spacing_fields(timing))));
+      (spacings_differ == (spacing_fields(staged_timing) != spacing_fields(timing))) &&
+      (refresh_differ == refresh_fields_differ(staged_timing, staged_policy, timing, policy)));
+  // a set is applied only with a tREFI above its longest hold, so one tick at most falls in it
+  eph_settings_trefi_above_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      load |-> 32'(staged_timing.trefi) > 32'(staged_timing.txs) + 32'd22 &&
+      32'(staged_timing.trefi) > 32'(staged_timing.trfc) + 32'd22 &&
+      32'(staged_timing.trefi) > 32'(staged_timing.trfcsb) + 32'd22 &&
+      32'(staged_timing.trefi) > 32'd413);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

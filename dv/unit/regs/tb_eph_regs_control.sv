@@ -58,8 +58,11 @@ module tb_eph_regs_control;
   // the compare comes from the settings register, or from the testbench in the random case
   logic from_settings = 1'b0;
   logic differ_driven = 1'b0;
+  logic refresh_driven = 1'b0;
   logic settings_differ;
+  logic settings_refresh_differ;
   logic spacings_differ;
+  logic refresh_differ;
   logic [3:0] settings_load_error;
   eph_timing_t timing;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -79,6 +82,7 @@ module tb_eph_regs_control;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign spacings_differ = from_settings ? settings_differ : differ_driven;
+  assign refresh_differ = from_settings ? settings_refresh_differ : refresh_driven;
 
   logic cmd_arm;
   logic cmd_disarm;
@@ -119,6 +123,7 @@ module tb_eph_regs_control;
       .load_error(load_error),
       .arm_too_large(arm_too_large),
       .spacings_differ(spacings_differ),
+      .refresh_differ(refresh_differ),
       .timing_loaded(timing_loaded),
       .scrub_empty(scrub_empty),
       .cmd_arm(cmd_arm),
@@ -169,6 +174,7 @@ module tb_eph_regs_control;
       .load_error(settings_load_error),
       .arm_too_large(settings_arm_too_large),
       .spacings_differ(settings_differ),
+      .refresh_differ(settings_refresh_differ),
       .timing_loaded(settings_loaded),
       .*
   );
@@ -189,14 +195,17 @@ module tb_eph_regs_control;
     bit fill = cmd_fill || fill_busy;
     // read the compare's source, because the net takes a change made in this step only later
     bit differ = from_settings ? settings_differ : differ_driven;
+    bit refresh = from_settings ? settings_refresh_differ : refresh_driven;
     if (word[31:6] != '0 || !$onehot(word[5:0])) return 10;
     if (word[CmdLoadTiming]) begin
       if (locked || writes || fill) return 1;
       if (differ && (refresh_owed || reads_queued)) return 1;
+      if (refresh && refresh_owed) return 1;
       return int'(load_error);
     end
     if (word[CmdRunInit]) begin
       if (locked || update_busy || fill) return 1;
+      if (init_done && (refresh_owed || reads_queued)) return 1;
       if (!timing_loaded) return 6;
       if (!phy_ready) return 7;
       return 0;
@@ -430,16 +439,22 @@ module tb_eph_regs_control;
     wait_cycles(1);
   endtask
 
-  // LOAD_TIMING at the shortest spacing from the transfer before, checked against its own code
-  task automatic load(input bit owed, input bit queued, input int code, input string what);
+  // one command with the owed and queued flags given, checked against its own code
+  task automatic flagged(input int command_bit, input bit owed, input bit queued, input int code,
+                         input string what);
     refresh_owed = owed;
     reads_queued = queued;
-    command(32'(1 << CmdLoadTiming), what);
+    command(32'(1) << command_bit, what);
     check(int'(cmd_error_value) == code, $sformatf(
           "%s: code %0d, %0d expected", what, cmd_error_value, code));
     refresh_owed = 1'b0;
     reads_queued = 1'b0;
     wait_cycles(1);
+  endtask
+
+  // LOAD_TIMING at the shortest spacing from the transfer before
+  task automatic load(input bit owed, input bit queued, input int code, input string what);
+    flagged(CmdLoadTiming, owed, queued, code, what);
   endtask
 
   // A set that changes a spacing waits for a paid refresh account and an empty read queue, and
@@ -484,15 +499,79 @@ module tb_eph_regs_control;
 
     changed.trefi = reset_set.trefi + 16'd320;
     stage(12'h054, {8'd0, changed.trefsbrd, changed.trefi}, "tREFI changed");
-    load(1'b1, 1'b1, 0, "tREFI change while owed and reads queued");
+    load(1'b1, 1'b0, 1, "tREFI change while owed");
+    check(timing.trefi == reset_set.trefi, "refused tREFI change applied");
+    load(1'b0, 1'b1, 0, "tREFI change while reads queued");
     check(timing == changed, "tREFI change not applied");
 
     changed.fgr_mode = 1'b0;
     stage(12'h05c, 32'h0000_0040, "refresh mode changed");
-    load(1'b1, 1'b1, 0, "refresh mode change while owed and reads queued");
+    load(1'b1, 1'b0, 1, "refresh mode change while owed");
+    load(1'b0, 1'b1, 0, "refresh mode change while reads queued");
     check(timing == changed, "refresh mode change not applied");
 
+    stage(12'h05c, 32'h0000_0030, "refresh_limit lowered");
+    load(1'b1, 1'b0, 1, "refresh_limit change while owed");
+    check(policy.refresh_limit == 4'd4, "refused refresh_limit change applied");
+    load(1'b0, 1'b1, 0, "refresh_limit change while reads queued");
+    check(policy.refresh_limit == 4'd3, "refresh_limit change not applied");
+    load(1'b1, 1'b1, 0, "same refresh fields again while owed and reads queued");
+
     from_settings = 1'b0;
+    settle();
+  endtask
+
+  // LOAD_TIMING refuses a tREFI at or below the longest of tXS, tRFC, tRFCsb and 391, plus 22.
+  // The settings register's check reaches the refusal here as in the block.
+  task automatic trefi_limit(input int txs, input int trfc, input int trfcsb, input string what);
+    int window;
+    window = 391;
+    if (txs > window) window = txs;
+    if (trfc > window) window = trfc;
+    if (trfcsb > window) window = trfcsb;
+    window += 22;
+    stage(12'h050, {6'd0, 10'(trfcsb), 6'd0, 10'(trfc)}, {what, ": tRFC word"});
+    stage(12'h058, {6'd0, 10'(txs), 8'd0, 8'd18}, {what, ": tXS word"});
+    stage(12'h054, {8'd0, 8'd72, 16'(window)}, {what, ": tREFI at the hold"});
+    load_error = settings_load_error;
+    load(1'b0, 1'b0, 2, {what, ": tREFI at the hold"});
+    stage(12'h054, {8'd0, 8'd72, 16'(window + 1)}, {what, ": tREFI above the hold"});
+    load_error = settings_load_error;
+    load(1'b0, 1'b0, 0, {what, ": tREFI above the hold"});
+    check(int'(timing.trefi) == window + 1 && int'(timing.txs) == txs &&
+              int'(timing.trfc) == trfc && int'(timing.trfcsb) == trfcsb,
+          {what, ": set not applied"});
+  endtask
+
+  task automatic case_trefi_check();
+    settle();
+    calm_status(1'b1);
+    from_settings = 1'b1;
+    wait_cycles(1);
+    trefi_limit(732, 384, 312, "reset tXS");
+    trefi_limit(100, 200, 150, "391 longest");
+    trefi_limit(100, 600, 150, "tRFC longest");
+    trefi_limit(100, 200, 1023, "tRFCsb longest");
+    trefi_limit(1023, 1023, 1023, "all at their largest");
+    trefi_limit(732, 384, 312, "reset set again");
+    load_error = '0;
+    from_settings = 1'b0;
+    settle();
+  endtask
+
+  // Once INIT_DONE is set, RUN_INIT waits for a paid account and an empty read queue, after the
+  // lock row's other terms and before the later rows
+  task automatic case_run_init_held();
+    settle();
+    calm_status(1'b0);
+    flagged(CmdRunInit, 1'b1, 1'b1, 0, "first RUN_INIT with owed and queued flags");
+    calm_status(1'b1);
+    flagged(CmdRunInit, 1'b1, 1'b0, 1, "later RUN_INIT while owed");
+    flagged(CmdRunInit, 1'b0, 1'b1, 1, "later RUN_INIT while a read is queued");
+    phy_ready = 1'b0;
+    flagged(CmdRunInit, 1'b0, 1'b1, 1, "later RUN_INIT with a read queued and PHY_READY low");
+    phy_ready = 1'b1;
+    flagged(CmdRunInit, 1'b0, 1'b0, 0, "later RUN_INIT with nothing owed or queued");
     settle();
   endtask
 
@@ -517,6 +596,7 @@ module tb_eph_regs_control;
       scrub_empty = $urandom_range(0, 4) == 0;
       load_error = ($urandom_range(0, 2) == 0) ? 4'($urandom_range(2, 5)) : 4'd0;
       differ_driven = $urandom_range(0, 1) != 0;
+      refresh_driven = $urandom_range(0, 1) != 0;
       refresh_owed = $urandom_range(0, 2) == 0;
       reads_queued = $urandom_range(0, 2) == 0;
       pick = $urandom_range(0, 7);
@@ -540,6 +620,8 @@ module tb_eph_regs_control;
     case_run_init_waits(1'b1);
     case_run_init_waits(1'b0);
     case_changed_set_held();
+    case_trefi_check();
+    case_run_init_held();
     case_random(20_000);
     for (int code = 0; code <= 10; code++) begin
       $display("code %0d: %0d", code, refusals[code]);
