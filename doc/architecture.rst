@@ -1023,11 +1023,11 @@ repeat it without holding the bus. Two LOAD_TIMING commands are at least two
 cycles apart (one APB transfer each), and a second pulse during the three
 cycles starts them again.
 
-The hold of a changed set runs from cycle A + 2 to the end of the longest
-flush load loaded in cycle A + 4 (tXS + 3 clocks with the reset set), so its
-window from the start of cycle A is W = 19 clocks and the longest flush load,
-at most the longest of tXS, tRFC, tRFCsb and 391 (tCWL + 8 + tWR at their
-largest) plus 22 clocks. The hold cannot be shortened while a timer keeps
+The hold of a changed set runs from cycle A + 2 until the flush loads that
+the timers carry from cycle A + 4 have run out. The longest flush load is the
+longest of tXS, tRFC, tRFCsb and 391 clocks (tCWL + 8 + tWR or tWTR_L at
+their largest) plus 3, so the hold ends at most that spacing plus 19 clocks
+after the start of cycle A. The hold cannot be shortened while a timer keeps
 only the longest of its spacings and not the command that loaded it, and
 changed sets in quick succession would hold the bus for good. The register
 unit therefore refuses, with ``EPH_ERR_LOCKED``:
@@ -1038,21 +1038,36 @@ unit therefore refuses, with ``EPH_ERR_LOCKED``:
 * a RUN_INIT while a round is owed or the read queue holds a request, once
   INIT_DONE is set, because a table also flushes every timer.
 
-A round is owed while the debt of either rank is above zero, outside
-self-refresh, where the account is frozen. The settings register registers a
-second compare beside the spacing compare (tREFI, fgr_mode and
-``refresh_limit``), and the top registers ``refresh_owed`` and
-``reads_queued``. LOAD_TIMING refuses a tREFI that is not above the largest W
-(``EPH_ERR_TIMING``), and a kept interval count at or above a new tREFI gives
-one tick and restarts, not one tick a cycle.
+A round is owed while the refresh debt is above zero, outside self-refresh,
+where the account is frozen. The refusals take their flags from flops. The
+refresh unit's ``owed_q`` follows the debt's next value, and the power state
+masks it in the first self-refresh cycle, in which a round that fell due
+during the entry is still counted. The top's ``reads_queued`` registers the
+read queue's count, so the queue is read as it was in the setup cycle of
+the CMD write, and a read that enters it in the access phase counts as one
+that arrives during the hold. Beside the spacing compare, the settings
+register registers a compare of tREFI, fgr_mode and ``refresh_limit``
+(``refresh_differ``).
+
+LOAD_TIMING refuses a tREFI at or below the longest of tXS, tRFC, tRFCsb and
+391, plus 22 clocks (``EPH_ERR_TIMING``). Ticks fall in whole cycles, at
+least tREFI / 4 cycles apart rounded down, and the 3 clocks beyond the hold
+leave a cycle to spare for that rounding. A kept interval count at or above
+a lower tREFI gives one tick and restarts from zero, not one tick a cycle. A
+higher tREFI applies from the next tick, so the interval running at the load
+ends at the old value, as in the device model's account, and the refresh
+unit never falls behind the device.
 
 A changed set is then accepted only with no round owed and no queued read.
-At most one tick falls in its window, so the debt after the hold is at most
-one, below every ``refresh_limit``, and the refresh unit runs on as after any
-hold of the bus. A read that arrives during the hold is served after it, with
-the read bounds counted from its end. Changed sets accepted back to back with
-no read queued extend the hold, but the tick that makes the debt positive, or
-a queued read, stops them, so the same bounds hold from the last one. A
+At most one tick falls in its hold, so the debt after it is at most one,
+below every ``refresh_limit``, and the refresh unit runs on as after any
+hold of the bus. The exception is a set that raises tREFI in the cycle of a
+tick. The interval that tick begins still runs at the old tREFI and can end
+in the hold, and the debt is then at most two, which every ``refresh_limit``
+allows. A read that arrives during the hold is served after it, with the
+read bounds counted from its end. Changed sets accepted back to back with no
+read queued extend the hold, but the tick that makes the debt positive, or a
+queued read, stops them, so the same bounds hold from the last one. A
 LOAD_TIMING that changes nothing is never refused for these reasons, and one
 that changes only the buffer, scrub or policy fields other than
 ``refresh_limit`` neither holds the bus nor is refused.

@@ -910,10 +910,11 @@ Commands
 
 A refused CMD write gives PSLVERR, writes its code into CMD_ERROR and
 changes nothing else. An accepted command clears CMD_ERROR. A refresh round
-is owed while the refresh debt of a rank is above zero, outside self-refresh. Each command is
-checked against the rows of its own list in order, and the first failing
-row gives the code. Init is running from the cycle after the access phase of
-an accepted RUN_INIT until the last wait of its table has passed. This
+is owed while the refresh debt of a rank is above zero, outside self-refresh.
+The read queue is taken as it was in the setup cycle of the CMD write. Each
+command is checked against the rows of its own list in order, and the first
+failing row gives the code. Init is running from the cycle after the access
+phase of an accepted RUN_INIT until the last wait of its table has passed. This
 includes the time in which a RUN_INIT accepted in a power state, or in the
 cycle in which a controller update starts, waits for the bus to wake or the
 update to end, so that the table played is the one written before RUN_INIT.
@@ -998,12 +999,14 @@ update to end, so that the table played is the one written before RUN_INIT.
 
 LOAD_TIMING checks the staging registers and, if they pass, copies them into
 the working set in one cycle and sets TIMING_LOADED. It keeps the refresh
-debt and the tREFI interval count, and the new tREFI, ``refresh_limit`` and
-refresh mode apply from the cycle after the copy. A count at or above the
-new tREFI then gives one tick and restarts. On the ECC
-build it also sends the next scrub line to the applied SCRUB_BASE. FILL writes zero
-data with valid check bits over the applied scrub range, and a fill runs
-from the accepted command until FILL_DONE.
+debt and the tREFI interval count. The new ``refresh_limit`` and refresh
+mode apply from the cycle after the copy, and so does a lower tREFI. A count
+at or above it then gives one tick and restarts from zero. A higher tREFI
+applies from the next tick, so the interval running at the copy ends at the
+old value. On the ECC build LOAD_TIMING also sends the next scrub line to the
+applied SCRUB_BASE. FILL writes zero data with valid check bits over the
+applied scrub range, and a fill runs from the accepted command until
+FILL_DONE.
 
 With the access phase of an accepted LOAD_TIMING in cycle A, the DFI command
 of cycle A + 1 meets the old set, and from cycle A + 2 on every spacing of
