@@ -163,9 +163,9 @@ module eph_refresh
     end
   end
 
-  // tREFI in DRAM clocks, four per cycle
-  // The interval running when LOAD_TIMING raises tREFI still ends at the old value, as in the
-  // device's account. A count at or above a lowered tREFI gives one tick and starts again from zero.
+  // tREFI in DRAM clocks, four per cycle. The interval running when LOAD_TIMING raises tREFI still
+  // ends at the old value, as in the device's account. A count at or above a lowered tREFI gives
+  // one tick and starts again from zero.
   assign interval_end = (timing.trefi < interval_trefi) ? timing.trefi : interval_trefi;
   assign clocks_next = interval_clocks + ClockWidth'(DfiPhases);
   assign tick = enable && !self_refresh && (clocks_next >= ClockWidth'(interval_end));

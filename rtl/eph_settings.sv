@@ -119,9 +119,9 @@ module eph_settings
   localparam logic [7:0] MinCwl = 8'd16;
   localparam logic [7:0] MinCl = 8'd8;
   localparam logic [7:0] MaxLatency = 8'd128;
-  // Longest flush load other than tXS, tRFC and tRFCsb (tCWL + 8 + tWR at their largest), and the
-  // clocks from the LOAD_TIMING access to the end of the hold beside the flush load, with a cycle
-  // to spare for the tick's rounding. At most one tick then falls in the hold.
+  // A changed set holds the bus until at most the longest spacing plus 19 clocks after the start of
+  // the access cycle, and 391 is tCWL + 8 + tWR at their largest. The 3 clocks more leave a cycle
+  // for the tick's rounding, so at most one tick falls in the hold.
   localparam logic [10:0] LongestSpacing = 11'd391;
   localparam logic [10:0] HoldMargin = 11'd22;
 
