@@ -27,6 +27,8 @@ module eph_regs_control
     // settings
     input logic [3:0] load_error,
     input logic arm_too_large,
+    input logic spacings_differ,
+    input logic refresh_differ,
     input logic timing_loaded,
     input logic scrub_empty,
 
@@ -54,6 +56,8 @@ module eph_regs_control
     input logic writes_busy,
     input logic fill_busy,
     input logic cmd_fill,
+    input logic refresh_owed,
+    input logic reads_queued,
 
     // events
     input logic [CFG.num_streams-1:0] loss_event,
@@ -115,6 +119,9 @@ module eph_regs_control
   logic table_refused;
   logic write_refused;
 
+  logic hold_refused;
+  logic rerun_refused;
+
   logic cmd_write;
   logic cmd_one_hot;
   error_e cmd_refusal;
@@ -145,6 +152,13 @@ module eph_regs_control
   assign writes_state = writes_busy || (capture_state == CapStopping);
   assign fill_running = Ecc && (cmd_fill || fill_busy);
 
+  // A changed spacing, and an init table after the first, flush every timer and hold the bus. A
+  // hold may not meet a queued read or a round owed, and the refresh pace and limit may change
+  // only with nothing owed.
+  assign hold_refused = (spacings_differ && (refresh_owed || reads_queued)) ||
+      (refresh_differ && refresh_owed);
+  assign rerun_refused = init_done && (refresh_owed || reads_queued);
+
   // command decode and refusal
   assign cmd_write = write_access && addr_cmd;
   assign cmd_one_hot = (pwdata[31:CmdBits] == '0) && $onehot(pwdata[CmdBits-1:0]);
@@ -156,11 +170,13 @@ module eph_regs_control
     end else if (pwdata[CmdLoadTiming]) begin
       if (settings_locked || writes_state || fill_running) begin
         cmd_refusal = ErrLocked;
+      end else if (hold_refused) begin
+        cmd_refusal = ErrLocked;
       end else begin
         cmd_refusal = error_e'(load_error);
       end
     end else if (pwdata[CmdRunInit]) begin
-      if (!idle_or_done || init_running || update_busy || fill_running) begin
+      if (!idle_or_done || init_running || update_busy || fill_running || rerun_refused) begin
         cmd_refusal = ErrLocked;
       end else if (!timing_loaded) begin
         cmd_refusal = ErrNoTiming;
@@ -367,6 +383,26 @@ module eph_regs_control
       cmd_write && cmd_one_hot && settings_locked &&
       (pwdata[CmdLoadTiming] || pwdata[CmdRunInit] || pwdata[CmdArm] || (Ecc && pwdata[CmdFill]))
       |-> cmd_refusal == ErrLocked);
+  // a changed set holds the bus, so it waits for a paid refresh account and an empty read queue
+  eph_regs_control_changed_set_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      load_accept |-> !spacings_differ || !(refresh_owed || reads_queued));
+  eph_regs_control_refresh_fields_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      load_accept |-> !refresh_differ || !refresh_owed);
+  eph_regs_control_unchanged_set_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cmd_write && (pwdata == 32'(1 << CmdLoadTiming)) &&
+      !(spacings_differ && reads_queued) && !((spacings_differ || refresh_differ) && refresh_owed) &&
+      (cmd_refusal == ErrLocked) |-> settings_locked || writes_state || fill_running);
+  // an init table after the first also flushes every timer
+  eph_regs_control_rerun_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cmd_accept && pwdata[CmdRunInit] && init_done |-> !refresh_owed && !reads_queued);
+  eph_regs_control_first_init_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cmd_write && (pwdata == 32'(1 << CmdRunInit)) && !init_done && (cmd_refusal == ErrLocked)
+      |-> !idle_or_done || init_running || update_busy || fill_running);
   eph_regs_control_run_init_locks :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_run_init || init_waiting |-> settings_locked && !staging_write && !table_write_en);
