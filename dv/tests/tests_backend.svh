@@ -21,6 +21,8 @@
 `include "backend/init_wait_cases.svh"
 `include "backend/load_timing_repeat.svh"
 `include "backend/load_timing_same_set.svh"
+`include "backend/load_timing_refusal.svh"
+`include "backend/load_timing_churn.svh"
 
   `EPH_TEST(model_selftest)
   `EPH_TEST(register_smoke)
@@ -66,3 +68,6 @@
   `EPH_TEST(init_wait_locked)
   `EPH_TEST(load_timing_repeat)
   `EPH_TEST(load_timing_same_set)
+  `EPH_TEST(load_timing_refusal)
+  `EPH_TEST(load_timing_churn)
+  `EPH_TEST(load_timing_churn_varied)
