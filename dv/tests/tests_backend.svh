@@ -19,9 +19,9 @@
 `include "backend/load_timing_cases.svh"
 `include "backend/schedule_rule_cases.svh"
 `include "backend/init_wait_cases.svh"
+`include "backend/load_timing_refusal.svh"
 `include "backend/load_timing_repeat.svh"
 `include "backend/load_timing_same_set.svh"
-`include "backend/load_timing_refusal.svh"
 `include "backend/load_timing_churn.svh"
 
   `EPH_TEST(model_selftest)

@@ -75,12 +75,13 @@
     init_end = u_phy.u_device.init_prev_t + longint'(u_phy.u_device.init_prev_wait);
     limit = int'(cfg_policy.refresh_limit);
     lf_staged = cfg_timing;
+    lf_staged_limit = cfg_policy.refresh_limit;
     lc_bound = lc_read_bound(reset_set, short_set);
 
     for (int i = 0; i < LcLoads; i++) begin
       longint next = cycle + longint'($urandom_range(period_min, period_max));
       eph_timing_t set = cfg_timing.trcd == reset_set.trcd ? short_set : reset_set;
-      lf_load(set, 1, $sformatf("load %0d", i), reason);
+      lf_load(set, cfg_policy.refresh_limit, 1, $sformatf("load %0d", i), reason);
       if (i % 2 == 1)
         fork
           lc_read(burst_of($urandom_range(7), $urandom_range(3), 40 + $urandom_range(LcRows - 1),

@@ -12,7 +12,11 @@
   bit lf_outstanding_at[LfHistory];
   bit lf_owed_at[LfHistory];
 
+  // cleared where the device model's refresh account is known to run ahead of the block's
+  bit lf_account_exact = 1;
+
   eph_timing_t lf_staged;
+  logic [3:0] lf_staged_limit;
   int unsigned lf_accepted = 0;
   int unsigned lf_accepted_changed = 0;
   int unsigned lf_refused = 0;
@@ -65,6 +69,11 @@
     return staged != working;
   endfunction
 
+  function automatic bit lf_refresh_change(input eph_timing_t staged, input logic [3:0] limit);
+    return staged.trefi != cfg_timing.trefi || staged.fgr_mode != cfg_timing.fgr_mode ||
+           limit != cfg_policy.refresh_limit;
+  endfunction
+
   function automatic logic [31:0] lf_word(input eph_timing_t t, input int i);
     case (i)
       0: return {t.trp, t.trcd, t.tcwl, t.tcl};
@@ -92,66 +101,102 @@
   endfunction
 
   // staging writes, every timing register or only those that differ from what is staged
-  task automatic lf_stage(input eph_timing_t set, input bit every);
+  task automatic lf_stage(input eph_timing_t set, input logic [3:0] limit, input bit every);
     for (int i = 0; i < 8; i++)
       if (every || lf_word(set, i) != lf_word(lf_staged, i)) u_apb.write_ok(lf_register(i), lf_word(set, i));
+    if (every || limit != lf_staged_limit)
+      u_apb.write_ok(RegRefCtrl, {24'd0, limit, 2'd0, cfg_policy.refsb_enable, set.fgr_mode});
     lf_staged = set;
+    lf_staged_limit = limit;
   endtask
 
-  // A LOAD_TIMING of the set, checked against the refusal rows as far as the testbench can see them: a
-  // refusal needs a changed set and a queued or unanswered read or an owed round near the access phase, and
-  // an accepted changed set needs a cycle near it with no read queued and one with no round owed.
-  task automatic lf_load(input eph_timing_t set, input bit every, input string what, output logic [31:0] reason);
-    bit changed = lf_spacing_change(set, cfg_timing);
+  // A refusal with code 1 needs a read between its AR handshake and its R data, or a round owed, near the
+  // access phase, where the command's row allows it. An accepted command needs a cycle near it with no read
+  // queued where a queued read would refuse it, and one with no round owed where that would.
+  function automatic void lf_weak_check(input string what, input longint access, input logic [31:0] reason,
+                                        input bit read_refuses, input bit owed_refuses);
+    bit read = lf_seen(1, 1, access);
+    bit owed = lf_seen(2, 1, access) || !lf_account_exact;
+    if (reason == ErrNone) begin
+      tb_check(!read_refuses || lf_seen(0, 0, access),
+               $sformatf("%s: accepted in cycle %0d with a read queued", what, access));
+      tb_check(!owed_refuses || !lf_account_exact || lf_seen(2, 0, access),
+               $sformatf("%s: accepted in cycle %0d with a round owed", what, access));
+      return;
+    end
+    lf_refused++;
+    if (read) lf_refused_read++;
+    if (owed) lf_refused_owed++;
+    tb_check(reason == ErrLocked && ((read_refuses && read) || (owed_refuses && owed)),
+             $sformatf("%s: refused in cycle %0d with code %0d, a queued read refuses %0d, an owed round %0d, read %0d, round owed %0d",
+                       what, access, reason, read_refuses, owed_refuses, read, owed));
+  endfunction
+
+  // LOAD_TIMING of the timing set and refresh_limit, with the other staging registers as loaded
+  task automatic lf_load(input eph_timing_t set, input logic [3:0] limit, input bit every, input string what,
+                         output logic [31:0] reason);
+    bit spacing = lf_spacing_change(set, cfg_timing);
+    bit refresh = lf_refresh_change(set, limit);
     logic [31:0] value;
     longint access;
 
-    lf_stage(set, every);
+    lf_stage(set, limit, every);
     dmc_command(CmdLoadTiming, reason);
     access = pw_cmd_cycle;
     while (cycle < access + LfAfter + 1) @(posedge clk);
+    lf_weak_check(what, access, reason, spacing, spacing || refresh);
+    if (reason != ErrNone) return;
 
-    if (reason == ErrNone) begin
-      u_apb.read_ok(RegCmdError, value);
-      tb_check(value == 0, $sformatf("%s: CMD_ERROR %0d after an accepted LOAD_TIMING", what, value));
-      cfg_timing = set;
-      u_phy.u_device.set_timing(cfg_timing, int'(cfg_policy.refresh_limit));
-      lf_accepted++;
-      if (changed) begin
-        lf_accepted_changed++;
-        tb_check(lf_seen(0, 0, access), $sformatf("%s: changed set accepted in cycle %0d with a read queued",
-                                                  what, access));
-        tb_check(lf_seen(2, 0, access), $sformatf("%s: changed set accepted in cycle %0d with a round owed",
-                                                  what, access));
-      end
-    end else begin
-      bit read = lf_seen(1, 1, access);
-      bit owed = lf_seen(2, 1, access);
-      lf_refused++;
-      if (read) lf_refused_read++;
-      if (owed) lf_refused_owed++;
-      tb_check(reason == ErrLocked && changed && (read || owed),
-               $sformatf("%s: LOAD_TIMING refused in cycle %0d with code %0d, set %s, read %0d, round owed %0d",
-                         what, access, reason, changed ? "changed" : "unchanged but for tREFI", read, owed));
-    end
+    u_apb.read_ok(RegCmdError, value);
+    tb_check(value == 0, $sformatf("%s: CMD_ERROR %0d after an accepted LOAD_TIMING", what, value));
+    cfg_timing = set;
+    cfg_policy.refresh_limit = limit;
+    u_phy.u_device.set_timing(cfg_timing, int'(limit));
+    lf_accepted++;
+    if (spacing) lf_accepted_changed++;
   endtask
 
-  // a refusal leaves CMD_ERROR with its code and STATE as it was
-  task automatic lf_expect(input eph_timing_t set, input string what, input logic [31:0] expected);
-    logic [31:0] reason;
-    logic [31:0] state_before;
-    logic [31:0] state_after;
+  task automatic lf_refusal_state(input string what, input logic [31:0] reason, input logic [31:0] state_before);
     logic [31:0] code;
-    u_apb.read_ok(RegState, state_before);
-    lf_load(set, 0, what, reason);
-    tb_check(reason == expected, $sformatf("%s: LOAD_TIMING code %0d, expected %0d", what, reason, expected));
-    if (reason == ErrNone) return;
+    logic [31:0] state_after;
     u_apb.read_ok(RegCmdError, code);
     u_apb.read_ok(RegState, state_after);
     tb_check(code == reason, $sformatf("%s: CMD_ERROR %0d after a refusal with code %0d", what, code, reason));
     tb_check((state_after & 32'h3f) == (state_before & 32'h3f),
-             $sformatf("%s: STATE 0x%03x before the refused load, 0x%03x after it", what, state_before,
-                       state_after));
+             $sformatf("%s: STATE 0x%03x before the refusal, 0x%03x after it", what, state_before, state_after));
+  endtask
+
+  // a refusal leaves CMD_ERROR with its code and STATE as it was
+  task automatic lf_expect(input eph_timing_t set, input logic [3:0] limit, input string what,
+                           input logic [31:0] expected);
+    logic [31:0] reason;
+    logic [31:0] state_before;
+    u_apb.read_ok(RegState, state_before);
+    lf_load(set, limit, 0, what, reason);
+    tb_check(reason == expected, $sformatf("%s: LOAD_TIMING code %0d, expected %0d", what, reason, expected));
+    if (reason != ErrNone) lf_refusal_state(what, reason, state_before);
+  endtask
+
+  // RUN_INIT of the written table; an accepted one is played to its end
+  task automatic lf_run_init(input string what, input logic [31:0] expected);
+    logic [31:0] reason;
+    logic [31:0] state;
+    longint access;
+    u_apb.read_ok(RegState, state);
+    pw_start_table(reason);
+    access = pw_cmd_cycle;
+    while (cycle < access + LfAfter + 1) @(posedge clk);
+    lf_weak_check(what, access, reason, 1, 1);
+    tb_check(reason == expected, $sformatf("%s: RUN_INIT code %0d, expected %0d", what, reason, expected));
+    if (reason != ErrNone) begin
+      lf_refusal_state(what, reason, state);
+      return;
+    end
+    while (!u_phy.u_device.initialized && cycle - access < 5000) @(posedge clk);
+    do u_apb.read_ok(RegState, state);
+    while ((state & StateInitBusy) != 0 && cycle - access < 5000);
+    tb_check(u_phy.u_device.initialized && (state & StateInitBusy) == 0,
+             $sformatf("%s: table not played within 5000 cycles, STATE 0x%08x", what, state));
   endtask
 
   // until neither a read nor a round holds a changed set off
@@ -198,10 +243,19 @@
     return t;
   endfunction
 
-  task automatic lf_neighbours(input string situation);
-    lf_expect(lf_refused_set(), {"changed set, ", situation}, ErrLocked);
-    lf_expect(cfg_timing, {"unchanged set, ", situation}, ErrNone);
-    lf_expect(lf_longer_refi(), {"tREFI-only set, ", situation}, ErrNone);
+  function automatic logic [3:0] lf_other_limit();
+    return cfg_policy.refresh_limit == 4'd4 ? 4'd5 : 4'd4;
+  endfunction
+
+  // The changed set goes first, while most of the hold is left. RUN_INIT is left out in a PHY update, whose
+  // own row refuses it.
+  task automatic lf_situation(input string situation, input bit owed, input bit with_init);
+    logic [3:0] limit = cfg_policy.refresh_limit;
+    lf_expect(lf_refused_set(), limit, {"changed spacing, ", situation}, ErrLocked);
+    if (with_init) lf_run_init({"RUN_INIT, ", situation}, ErrLocked);
+    lf_expect(cfg_timing, limit, {"unchanged set, ", situation}, ErrNone);
+    lf_expect(lf_longer_refi(), limit, {"longer tREFI alone, ", situation}, owed ? ErrLocked : ErrNone);
+    lf_expect(cfg_timing, lf_other_limit(), {"refresh_limit alone, ", situation}, owed ? ErrLocked : ErrNone);
   endtask
 
   task automatic lf_queued_read(input int row, output eph_axi_txn t);
@@ -218,7 +272,7 @@
     $display("%s: %s, first R beat %0d cycles after the AR", test_name, what, t.first_data_cycle - t.accept_cycle);
   endtask
 
-  // LOAD_TIMING while a round is owed and while a read is queued, and once neither holds
+  // LOAD_TIMING and RUN_INIT while a round is owed and while a read is queued, and once neither holds
   task automatic test_load_timing_refusal();
     eph_timing_t reset_set = cfg_timing;
     eph_axi_txn t;
@@ -227,16 +281,20 @@
     int unsigned refresh_before;
     longint start;
 
-    set_watchdog(30_000);
+    set_watchdog(40_000);
     pw_bring_up(0, 0);
     lf_staged = cfg_timing;
+    lf_staged_limit = cfg_policy.refresh_limit;
+    init_table.delete();
+    pw_table_entry(CmdMrw, 0, 0, 32'({8'd13, 8'h04}), 34);
+    pw_write_table();
 
     // Changed sets every 80 cycles from the end of init hold the bus, so the block can neither pay nor pull in
     // a round, until a tick leaves one owed. Each hold outlasts its 80 cycles by about 108.
     start = cycle;
     while (!lf_owed() && cycle - start < 4000) begin
       longint next = cycle + 80;
-      lf_load(lf_toggled(reset_set), 0, "changed set while no round is owed", reason);
+      lf_load(lf_toggled(reset_set), cfg_policy.refresh_limit, 0, "changed spacing while no round is owed", reason);
       if (reason != ErrNone) break;
       while (cycle < next && !lf_owed()) @(posedge clk);
     end
@@ -246,38 +304,45 @@
              u_phy.u_device.debt[2], u_phy.u_device.debt[3]);
     refresh_before = u_phy.u_device.count_refab + u_phy.u_device.count_refsb;
     wait_cycles(int'(LfBefore));
-    lf_neighbours("round owed");
+    lf_situation("round owed", 1, 1);
     tb_check(lf_owed() && u_phy.u_device.count_refab + u_phy.u_device.count_refsb == refresh_before,
-             "the round was paid before the loads with a round owed ended");
+             "the round was paid before the commands with a round owed ended");
 
     lf_wait_clear("round owed");
-    lf_expect(lf_toggled(reset_set), "changed set once the round is paid", ErrNone);
+    lf_expect(lf_toggled(reset_set), cfg_policy.refresh_limit, "changed spacing once the round is paid", ErrNone);
 
     // a read behind the hold of that load
     rd_before = u_phy.u_device.count_rd;
     lf_queued_read(60, t);
-    lf_neighbours("read queued behind a hold");
+    lf_situation("read queued behind a hold", 0, 1);
     tb_check(u_phy.u_device.count_rd == rd_before && !lf_owed(),
-             "the read left the queue, or a round fell owed, before the loads behind a hold ended");
+             "the read left the queue, or a round fell owed, before the commands behind a hold ended");
     lf_finish_read(t, "read queued behind a hold");
     lf_wait_clear("read behind a hold");
-    lf_expect(lf_toggled(reset_set), "changed set once the read behind a hold is served", ErrNone);
+    lf_expect(lf_toggled(reset_set), cfg_policy.refresh_limit, "changed spacing once the read behind a hold is served",
+              ErrNone);
 
     // a read that arrives while a PHY update holds the scheduler
-    lf_wait_clear("hold before the update");
     rd_before = u_phy.u_device.count_rd;
     hold_scheduler();
     lf_queued_read(61, t);
-    lf_neighbours("read queued in a PHY update");
+    lf_situation("read queued in a PHY update", 0, 0);
     tb_check(u_phy.u_device.count_rd == rd_before && !lf_owed(),
-             "the read left the queue, or a round fell owed, before the loads in the update ended");
+             "the read left the queue, or a round fell owed, before the commands in the update ended");
     release_scheduler();
     lf_finish_read(t, "read queued in a PHY update");
     lf_wait_clear("read in a PHY update");
-    lf_expect(lf_toggled(reset_set), "changed set once the read of the update is served", ErrNone);
+    lf_expect(lf_toggled(reset_set), cfg_policy.refresh_limit, "changed spacing once the read of the update is served",
+              ErrNone);
+
+    // RUN_INIT once neither holds, and a read after its table
+    lf_wait_clear("before RUN_INIT");
+    lf_run_init("RUN_INIT once neither a read nor a round holds", ErrNone);
+    lf_queued_read(62, t);
+    lf_finish_read(t, "read after the table");
 
     wait_quiet(400);
-    $display("%s: %0d loads accepted (%0d changed), %0d refused (%0d with a read, %0d with a round owed), device max debt %0d",
+    $display("%s: %0d loads accepted (%0d changed), %0d commands refused (%0d with a read, %0d with a round owed), device max debt %0d",
              test_name, lf_accepted, lf_accepted_changed, lf_refused, lf_refused_read, lf_refused_owed,
              u_phy.u_device.max_debt);
   endtask
