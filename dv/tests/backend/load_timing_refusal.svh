@@ -4,11 +4,17 @@
   // show an older state, or the device model's tick may lie a cycle away from the block's
   localparam longint LfBefore = 6;
   localparam longint LfAfter = 2;
+  // The interface does not say when a read enters the read queue after its AR handshake, or leaves it
+  // before its RD reaches the DFI, so the check that an accepted changed set found the queue empty allows
+  // this much of each.
+  localparam longint LfQueueIn = 2;
+  localparam longint LfQueueOut = 4;
 
   int unsigned lf_ar_total = 0;
   int unsigned lf_r_last_total = 0;
   longint lf_stamp[LfHistory];
-  bit lf_queued_at[LfHistory];
+  int unsigned lf_ar_at[LfHistory];
+  int unsigned lf_rd_at[LfHistory];
   bit lf_outstanding_at[LfHistory];
   bit lf_owed_at[LfHistory];
 
@@ -42,10 +48,20 @@
     if (rst_n && s_axi_arvalid && s_axi_arready) lf_ar_total++;
     if (rst_n && s_axi_rvalid && s_axi_rready && s_axi_rlast) lf_r_last_total++;
     lf_stamp[lf_slot(cycle)] = cycle;
-    lf_queued_at[lf_slot(cycle)] = lf_queued();
+    lf_ar_at[lf_slot(cycle)] = lf_ar_total;
+    lf_rd_at[lf_slot(cycle)] = u_phy.u_device.count_rd;
     lf_outstanding_at[lf_slot(cycle)] = lf_ar_total > lf_r_last_total;
     lf_owed_at[lf_slot(cycle)] = lf_owed();
   end
+
+  // whether cycle c had a read accepted LfQueueIn cycles before it whose RD was still to come LfQueueOut
+  // cycles after it; unknown cycles count as queued
+  function automatic bit lf_queued_at(input longint c);
+    logic [4:0] before_slot = lf_slot(c - LfQueueIn);
+    logic [4:0] after_slot = lf_slot(c + LfQueueOut);
+    if (lf_stamp[before_slot] != c - LfQueueIn || lf_stamp[after_slot] != c + LfQueueOut) return 1;
+    return lf_ar_at[before_slot] > lf_rd_at[after_slot];
+  endfunction
 
   // whether the flag took the value in some cycle of the window around access phase a
   function automatic bit lf_seen(input int flag, input bit value, input longint a);
@@ -54,7 +70,7 @@
       bit seen;
       if (lf_stamp[i] != c) continue;
       case (flag)
-        0: seen = lf_queued_at[i];
+        0: seen = lf_queued_at(c);
         1: seen = lf_outstanding_at[i];
         default: seen = lf_owed_at[i];
       endcase
@@ -143,7 +159,7 @@
     lf_stage(set, limit, every);
     dmc_command(CmdLoadTiming, reason);
     access = pw_cmd_cycle;
-    while (cycle < access + LfAfter + 1) @(posedge clk);
+    while (cycle < access + LfAfter + LfQueueOut + 1) @(posedge clk);
     lf_weak_check(what, access, reason, spacing, spacing || refresh);
     if (reason != ErrNone) return;
 
@@ -185,7 +201,7 @@
     u_apb.read_ok(RegState, state);
     pw_start_table(reason);
     access = pw_cmd_cycle;
-    while (cycle < access + LfAfter + 1) @(posedge clk);
+    while (cycle < access + LfAfter + LfQueueOut + 1) @(posedge clk);
     lf_weak_check(what, access, reason, 1, 1);
     tb_check(reason == expected, $sformatf("%s: RUN_INIT code %0d, expected %0d", what, reason, expected));
     if (reason != ErrNone) begin
@@ -318,6 +334,9 @@
     tb_check(u_phy.u_device.count_rd == rd_before && !lf_owed(),
              "the read left the queue, or a round fell owed, before the commands behind a hold ended");
     lf_finish_read(t, "read queued behind a hold");
+    tb_check(t.first_data_cycle - t.accept_cycle <= lc_read_bound(reset_set, lf_short_set(reset_set)),
+             $sformatf("read behind a hold: first R beat %0d cycles after the AR, bound %0d",
+                       t.first_data_cycle - t.accept_cycle, lc_read_bound(reset_set, lf_short_set(reset_set))));
     lf_wait_clear("read behind a hold");
     lf_expect(lf_toggled(reset_set), cfg_policy.refresh_limit, "changed spacing once the read behind a hold is served",
               ErrNone);
