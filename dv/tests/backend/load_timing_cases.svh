@@ -27,7 +27,12 @@
     short_set.trfcsb = 10'd186;
     cfg_timing = short_set;
     cfg_policy.idle_pd = 16'(idle_pd);
+    // A load refused in power-down is taken only after the refresh wake, which can bring the run past idle_sr,
+    // and a block in self-refresh gives no further refresh or PDE to wait for.
+    cfg_policy.idle_sr = 16'd0;
     bring_up();
+    lf_staged = cfg_timing;
+    lf_staged_limit = cfg_policy.refresh_limit;
     errors_before = int'(u_phy.u_device.errors);
 
     for (int i = 0; i < Loads; i++) begin
@@ -36,28 +41,35 @@
       longint event_clock;
       eph_cmd_e event_cmd;
       int delay = $urandom_range(LatestLoad);
+      longint start;
       logic [31:0] reason;
 
-      u_apb.write_ok(RegTRfc, {6'd0, next_set.trfcsb, 6'd0, next_set.trfc});
+      lf_stage(next_set, cfg_policy.refresh_limit, 0);
       while (retime_event_count == seen) @(posedge clk);
       event_clock = retime_event_clock;
       event_cmd = retime_event_cmd;
       wait_cycles(delay);
-      dmc_command(CmdLoadTiming, reason);
+
+      // a changed set is refused while a round is owed, so it is written again until the round is paid
+      start = cycle;
+      do lf_load(next_set, cfg_policy.refresh_limit, 0, $sformatf("tRFC %0d", next_set.trfc), reason);
+      while (reason == ErrLocked && cycle - start < 6000);
       if (reason != ErrNone) begin
         tb_error($sformatf("LOAD_TIMING with tRFC %0d refused, reason %0d", next_set.trfc, reason));
         continue;
       end
-      cfg_timing = next_set;
-      u_phy.u_device.set_timing(cfg_timing, int'(cfg_policy.refresh_limit));
       if (i % 2 == 0) lengthened++;
-      $display("%s: tRFC %0d from cycle %0d, %0d cycles after %s at clock %0d", test_name, next_set.trfc, cycle,
-               delay, event_cmd.name(), event_clock);
+      if (cycle - start > 8) begin
+        event_clock = retime_event_clock;
+        event_cmd = retime_event_cmd;
+      end
+      $display("%s: tRFC %0d from cycle %0d, %0d cycles after %s at clock %0d", test_name, next_set.trfc,
+               pw_cmd_cycle, pw_cmd_cycle - event_clock / 4, event_cmd.name(), event_clock);
     end
     wait_cycles(2000);
 
-    $display("%s: idle_pd %0d, %0d loads that lengthen tRFC, device REFab %0d REFsb %0d PDE %0d SRE %0d, %0d flags",
-             test_name, idle_pd, lengthened, u_phy.u_device.count_refab, u_phy.u_device.count_refsb,
+    $display("%s: idle_pd %0d, %0d loads that lengthen tRFC, %0d refused with a round owed, device REFab %0d REFsb %0d PDE %0d SRE %0d, %0d flags",
+             test_name, idle_pd, lengthened, lf_refused_owed, u_phy.u_device.count_refab, u_phy.u_device.count_refsb,
              u_phy.u_device.count_pde, u_phy.u_device.count_sre, int'(u_phy.u_device.errors) - errors_before);
     tb_check(u_phy.u_device.count_pde > 0, "the block never entered power-down");
   endtask

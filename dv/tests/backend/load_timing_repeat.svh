@@ -39,11 +39,26 @@
     reads.delete();
   endtask
 
+  // A set that changes tREFI is refused while a refresh round is owed, so it is written again until the round
+  // is paid. An unchanged set is never refused.
+  int unsigned lr_trefi = 0;
+  int unsigned lr_refused = 0;
+
   task automatic lr_load(input string what);
     logic [31:0] reason;
+    longint first = cycle;
     dmc_command(CmdLoadTiming, reason);
+    while (reason == ErrLocked && 32'(cfg_timing.trefi) != lr_trefi && cycle - first < 6000) begin
+      longint access = pw_cmd_cycle;
+      while (cycle < access + LfAfter + 1) @(posedge clk);
+      lf_weak_check(what, access, reason, 0, 1);
+      lr_refused++;
+      dmc_command(CmdLoadTiming, reason);
+    end
     tb_check(reason == ErrNone, $sformatf("%s: LOAD_TIMING refused, reason %0d", what, reason));
-    if (reason == ErrNone) u_phy.u_device.set_timing(cfg_timing, int'(cfg_policy.refresh_limit));
+    if (reason != ErrNone) return;
+    lr_trefi = 32'(cfg_timing.trefi);
+    u_phy.u_device.set_timing(cfg_timing, int'(cfg_policy.refresh_limit));
   endtask
 
   // tREFI only grows, because the device model counts the interval in which it changes with the old value
@@ -96,6 +111,7 @@
     cfg_timing.trefi = 16'd2000;
     cfg_policy.refsb_enable = 1'b0;
     pw_bring_up(0, 0);
+    lr_trefi = 32'(cfg_timing.trefi);
     lr_write_lines();
     rd_before = u_phy.u_device.count_rd;
     lr_reads = 0;
@@ -119,9 +135,9 @@
 
     // every read reached the device once, and the bus still wakes
     wait_quiet(400);
-    $display("%s: %0d reads, device RD %0d, PDE %0d PDX %0d REFab %0d", test_name, lr_reads,
-             u_phy.u_device.count_rd - rd_before, u_phy.u_device.count_pde, u_phy.u_device.count_pdx,
-             u_phy.u_device.count_refab);
+    $display("%s: %0d reads, device RD %0d, PDE %0d PDX %0d REFab %0d, %0d loads refused with a round owed",
+             test_name, lr_reads, u_phy.u_device.count_rd - rd_before, u_phy.u_device.count_pde,
+             u_phy.u_device.count_pdx, u_phy.u_device.count_refab, lr_refused);
     tb_check(u_phy.u_device.count_rd - rd_before == lr_reads,
              $sformatf("%0d reads issued, the device saw %0d RD", lr_reads, u_phy.u_device.count_rd - rd_before));
     tb_check(u_phy.u_device.count_pde > 0, "the block never entered power-down");

@@ -13,10 +13,10 @@
   int unsigned ss_loads = 0;
   int unsigned ss_over_bound = 0;
   longint ss_latency_max = 0;
-  bit ss_bounded = 1;
   bit ss_traffic_on = 0;
   bit ss_write_window = 0;
   int unsigned ss_locked = 0;
+  int unsigned ss_changed = 0;
 
   function automatic eph_burst_addr_t ss_address();
     return burst_of($urandom_range(7), $urandom_range(3), 40 + $urandom_range(SsRows - 1), $urandom_range(7),
@@ -53,7 +53,7 @@
         check_read_line(t, be_expected(b), "read");
         latency = t.first_data_cycle - t.accept_cycle;
         if (latency > ss_latency_max) ss_latency_max = latency;
-        if (ss_bounded && latency > SsReadBound) begin
+        if (latency > SsReadBound) begin
           ss_over_bound++;
           if (ss_over_bound <= 10)
             tb_error($sformatf("read at 0x%09x accepted in cycle %0d: first R beat after %0d cycles, bound %0d",
@@ -147,15 +147,37 @@
     trefi_longer = trefi_reset + 8 * $urandom_range(1, 120);
     ss_load("reset set");
 
-    // unchanged set, then a longer tREFI alone, under traffic
+    // the unchanged set under traffic
     ss_traffic_on = 1;
     fork
       ss_traffic();
       begin
         ss_repeat(SsPhaseCycles, 100, 170, "unchanged set", unused);
-        cfg_timing.trefi = 16'(trefi_longer);
-        u_apb.write_ok(RegTRefi, {8'd0, cfg_timing.trefsbrd, cfg_timing.trefi});
-        ss_repeat(SsPhaseCycles, 100, 170, "tREFI-only set", change);
+        ss_traffic_on = 0;
+      end
+    join
+
+    // A longer tREFI is refused while a round is owed, and under this traffic one is owed throughout, so the
+    // traffic stops until it is taken. The set is then repeated, unchanged, under traffic again.
+    begin
+      eph_timing_t set = cfg_timing;
+      logic [31:0] reason;
+      longint start = cycle;
+      set.trefi = 16'(trefi_longer);
+      lf_staged = cfg_timing;
+      lf_staged_limit = cfg_policy.refresh_limit;
+      lf_wait_clear("longer tREFI");
+      do lf_load(set, cfg_policy.refresh_limit, 0, "longer tREFI", reason);
+      while (reason == ErrLocked && cycle - start < 6000);
+      tb_check(reason == ErrNone, $sformatf("longer tREFI refused with code %0d", reason));
+      change = pw_cmd_cycle;
+      ss_loads++;
+    end
+    ss_traffic_on = 1;
+    fork
+      ss_traffic();
+      begin
+        ss_repeat(SsPhaseCycles, 100, 170, "tREFI-only set", unused);
         ss_traffic_on = 0;
         finish = 4 * cycle;
       end
@@ -177,8 +199,11 @@
              test_name, ss_loads, ss_locked, ss_reads, ss_writes, ss_latency_max, u_phy.u_device.max_debt);
     tb_check(ss_reads > 500, $sformatf("only %0d reads completed", ss_reads));
 
-    // a changed set every 170 cycles re-times each time, so the bus waits through the run and no bound holds;
-    // it starts with at most one round owed, so the run's two ticks stay within the limit
+    // A changed set every 170 cycles is refused while a read is queued or a round is owed, so within each period
+    // it is written again until it is taken or the period ends. Under this traffic a round is owed nearly
+    // throughout, so few or none are taken. A read that arrives during a hold is served after it, so the read
+    // bound holds here too. The device model timed the interval of the tREFI change with the old value, so its
+    // account now runs ahead of the block's and the refusal checks leave the owed round out.
     begin
       longint start = cycle;
       int owed;
@@ -189,26 +214,31 @@
       end while (owed > 1 && cycle - start < 4000);
       $display("%s: changed set from cycle %0d, %0d rounds owed", test_name, cycle, owed);
     end
-    ss_bounded = 0;
     ss_latency_max = 0;
     reads_before = ss_reads;
+    lf_staged = cfg_timing;
+    lf_staged_limit = cfg_policy.refresh_limit;
+    lf_account_exact = 0;
     ss_traffic_on = 1;
     fork
       ss_traffic();
       begin
         for (int i = 0; i < 8; i++) begin
           longint next = cycle + 170;
-          cfg_timing.trfc = 10'(i % 2 == 0 ? trfc_reset + 16 : trfc_reset);
-          u_apb.write_ok(RegTRfc, {6'd0, cfg_timing.trfcsb, 6'd0, cfg_timing.trfc});
-          ss_load("changed tRFC");
+          eph_timing_t set = cfg_timing;
+          logic [31:0] reason;
+          set.trfc = 10'(int'(cfg_timing.trfc) == trfc_reset ? trfc_reset + 16 : trfc_reset);
+          do lf_load(set, cfg_policy.refresh_limit, 0, "changed tRFC", reason);
+          while (reason != ErrNone && cycle < next - 8);
+          if (reason == ErrNone) ss_changed++;
           while (cycle < next) @(posedge clk);
         end
         ss_traffic_on = 0;
       end
     join
     wait_quiet(50);
-    $display("%s: changed set, %0d reads, largest read latency %0d cycles", test_name, ss_reads - reads_before,
-             ss_latency_max);
+    $display("%s: changed set, %0d of 8 taken after %0d refusals, %0d reads, largest read latency %0d cycles",
+             test_name, ss_changed, lf_refused, ss_reads - reads_before, ss_latency_max);
 
     // the bus still serves a lone read
     t = u_axi.new_read(0, byte_of(ss_address()), 1);

@@ -184,10 +184,17 @@
     do u_apb.read_ok(RegState, state);
     while ((state & StateWritesBusy) != 0 && cycle - done < 20_000);
 
-    // init running
+    // init running, once the round that the fill postponed is paid, since RUN_INIT is refused while it is owed
     default_init_table(1);
     pw_write_table();
+    done = cycle;
     pw_start_table(reason);
+    while (reason == ErrLocked && cycle - done < 6000) begin
+      longint access = pw_cmd_cycle;
+      while (cycle < access + LfAfter + LfQueueOut + 1) @(posedge clk);
+      lf_weak_check("RUN_INIT after the fill", access, reason, 1, 1);
+      pw_start_table(reason);
+    end
     ecc_expect(reason == ErrNone, $sformatf("RUN_INIT refused, reason %0d", reason));
     fl_refused(CmdFill, ErrLocked, "FILL while init runs");
     done = cycle;
