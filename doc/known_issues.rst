@@ -23,27 +23,6 @@ Failing tests and missed targets
        drain gives three markers, not the one the review expected. The test
        uses a 155-record burst for the single-marker case and checks each
        marker of a longer burst.
-   * - refsb_at_phase_start
-     - The test needs two REFsb of capture's index taken while reads of the
-       index wait with none due or batched. In the testbench of ``make
-       test`` on seed 1 it found one. A build of this test alone (``make
-       test-one``) found two on seed 1, three on seed 3 and two on seed 5,
-       and one on seeds 2 and 4, because the two builds draw different
-       random sequences. The case is therefore marginal under the own-index
-       rules, which keep that REFsb off due and batched reads. No batch read
-       met a REFsb of its index that was not forced, and every read stayed
-       within 1,024 cycles.
-   * - late_phase_capture_refresh
-     - The test sets ``read_headroom`` to 64, which no phase of the
-       zero-loss load's settings uses, so that only W5 serves its reads, and
-       ``own_safe`` then never holds. In the testbench of ``make test`` on
-       seed 1 both W5 phases of its case were followed by a forced REFsb of
-       capture's index, and two reads accepted at cycles 23,176 and 23,178
-       waited 1,033 cycles behind it. No record was lost. The host read
-       bound leaves a forced REFsb out. A build of this test alone passed
-       on seeds 1 to 3 (latency maxima 970, 1,009 and 971 cycles) and on
-       seed 4 lost no record but missed 1,024 cycles with twelve reads (up
-       to 1,084).
    * - late_read_index_refresh
      - Two of its settings lie outside the zero-loss load. ``read_headroom``
        is 64 instead of its reset value, so no ordinary phase is admitted
@@ -425,9 +404,9 @@ Weaknesses found
        None of them runs on the ECC build.
    * - timing margins
      - With the ports' driving cell and load, ``make synth`` meets the clock
-       by 41 ps on the 32-bit build and 23 ps on the ECC build. The least
-       setup margin of a layout at the slow corner is 40.9 ps (the ECC
-       build's register unit). At the fast corner most layouts hold
+       by 22 ps on the 32-bit build and 18 ps on the ECC build. The least
+       setup margin of a layout at the slow corner is 31.4 ps (the ECC
+       build's scheduler). At the fast corner most layouts hold
        by less than the 10 ps that hold repair aims at, the least being
        6.0 ps (``eph_data_path``, 32-bit build). The driving cell's input
        transition is a slow-corner figure and also applies at the fast
@@ -437,12 +416,14 @@ Weaknesses found
      - ``eph_timing_engine`` holds about 525 lines of logic and the rest of
        its 1,038 lines are assertions, since the derived spacings, flush
        loads and the re-time count moved to ``eph_timing_spacings``.
-       ``eph_dmc`` has 1,014 lines of instances and wiring. The register unit, the read data path, the
-       write queue and the scheduler's candidates unit were split, and every
-       other file is under 600 lines.
+       ``eph_dmc`` has 1,029 lines of instances and wiring, and ``eph_scheduler``
+       (611) and ``eph_sched_candidates`` (613) are just above 600. The
+       register unit, the read data path, the write queue and the
+       scheduler's candidates unit were split, and every other file is under
+       600 lines.
    * - coverage of early returns
      - The simulator counts an ``if`` arm of a function whose body is a
-       ``return`` as not hit even when it runs (``eph_settings`` line 138
+       ``return`` as not hit even when it runs (``eph_settings`` line 155
        reads 0 while ``cg_apb.refusal.timing`` is hit). ``dv/coverage_summary.py``
        checks the 90% over all RTL, not per file.
    * - testbench lines in coverage
@@ -465,10 +446,11 @@ Weaknesses found
        128 cycles, as ``ForceLead`` does for PHY updates. A PHY that takes
        longer can take the debt past the limit.
    * - refresh during a later init table
-     - A RUN_INIT after the first keeps the refresh account, and the rounds
-       that fall due while its table plays are paid after it. A table whose
-       waits add up to more than the postponement left takes the debt past
-       ``refresh_limit``. Firmware must keep later tables short.
+     - A RUN_INIT after the first is accepted only with no round owed and
+       keeps the refresh account, and the rounds that fall due while its
+       table plays are paid after it. A table whose waits add up to more
+       than ``refresh_limit`` tREFI intervals takes the debt past the limit.
+       Firmware must keep later tables short.
    * - bounds during an update's preparation
      - The idle and urgent bound assertions count no cycle from the update's
        request to the end of its quiesce, which may last ``phyupd_limit``
@@ -490,19 +472,44 @@ Weaknesses found
        breaks no spacing there: the proof passes with it, and the unit
        testbench finds it only by placing commands at exact clocks. The
        scheduler's unit testbench applies no set.
-   * - LOAD_TIMING of changed sets in quick succession
-     - Every LOAD_TIMING that changes a spacing holds the bus for up to
-       tXS + 3 clocks (about 186 cycles with the reset set), and nothing
-       bounds how often firmware may issue one. In load_timing_same_set a
-       changed set every 170 cycles held the bus through the whole run
-       (worst read 1,507 cycles), and a faster rate starves refresh.
-       Firmware must space such loads well apart. An unchanged set, or one
-       that changes only tREFI or the refresh mode, holds nothing.
    * - tREFI changed at the top level
-     - The device model times the refresh interval in which tREFI changes
-       with the old value, so a shorter tREFI could draw a false early
-       refresh flag while the idle block pulls refreshes in. The top-level
-       LOAD_TIMING tests therefore only lengthen tREFI.
+     - When LOAD_TIMING lowers tREFI, the block gives one tick at once if its
+       interval count has reached the new value, while the device model
+       times that interval with the old value. A shorter tREFI could
+       therefore draw a false early refresh flag while the idle block pulls
+       refreshes in, and the top-level LOAD_TIMING tests lower tREFI only
+       where the model's check allows it.
+   * - changed sets and init tables refused under steady reads
+     - A LOAD_TIMING that changes a spacing, and a RUN_INIT after the
+       first, are refused while the read queue holds a request, so a steady
+       host read stream, or on the ECC build a frequent scrub, can keep them
+       refused for as long as it lasts. Firmware must pause its reads and
+       retry. Under host traffic the block postpones refresh, so a round is
+       owed most of the time and a change of tREFI or ``refresh_limit`` is
+       refused until the traffic stops (load_timing_same_set). The read
+       queue flag is registered, so a read that enters the queue in the
+       access cycle does not refuse the command and waits for the hold.
+   * - idle bound beside a held urgent owner
+     - The idle bound counts no cycle in which the urgent owner keeps the
+       mode with its timers unmet and no other request of its mode could
+       issue, as the mode rules require. A quiet bus while a ready hit of
+       the other queue waits behind such an owner is therefore not caught
+       by that assertion.
+   * - urgent owner's row command beside a column command
+     - Select 3 places the column command of a cycle first. An urgent
+       owner's PRE whose only legal slots are 2 and 3, or a two-clock ACT
+       whose only legal slots are 1 to 3, can lose them to the column
+       command of the same cycle, and a younger request's row command can
+       then go first, with the owner retried four cycles later.
+   * - device model's account after a later init table
+     - The device model clears its refresh debt and restarts its interval at
+       the end of every init table, while the block keeps its account
+       across a RUN_INIT after the first, so the model's refresh checks are
+       off after such a table. load_timing_refusal plays one.
+   * - urgent owner at the top level
+     - The urgent owner rule is checked at the top level only by the
+       scheduler's assertion, because the testbench cannot see the owner
+       from the DFI, so a gate-level run does not check it.
    * - tPPD at the top level
      - precharge_spacing found one pair of precharges one clock apart on
        seed 1 of the unmended RTL, so a change in the pick rhythm could hide
@@ -544,6 +551,8 @@ Features not yet built
        refresh, power, init sequencer, registers, settings, data path, the
        chip select field of the DFI command, top-level ports and the
        two-rank file lists are not built, so no two-rank build elaborates.
+       The refresh unit keeps one account, and the register unit's owed
+       flag must take the OR of both ranks' once refresh is built per rank.
    * - refresh management counters, timestamp-delta compression,
        multi-segment capture, timestamp-range search
      - Later features of the requirements, not started.

@@ -477,10 +477,11 @@ listed in the known issues.
        device model's tPPD check, with no loss and every read's data
      - none
    * - load_timing_retime
-     - an idle block with ``idle_pd`` drawn from 60 to 160, and 16
-       LOAD_TIMING commands that alternate the reset set with one of tRFC
-       298 and tRFCsb 186, each 0 to 120 cycles after a refresh or PDE at
-       the DFI: the device model holds every spacing of the new set from
+     - an idle block with ``idle_pd`` drawn from 60 to 160 and ``idle_sr``
+       0, and 16 LOAD_TIMING commands that alternate the reset set with one
+       of tRFC 298 and tRFCsb 186, each 0 to 120 cycles after a refresh or
+       PDE at the DFI and written again while refused with code 1 for a
+       round owed: the device model holds every spacing of the new set from
        the accepted command on, also from the refresh before it
      - none
    * - init_wait_locked
@@ -507,19 +508,59 @@ listed in the known issues.
    * - load_timing_same_set
      - host requests every 8 to 24 cycles for 20,000 cycles, while
        LOAD_TIMING of the unchanged reset set is written every 100 to 170
-       cycles, and for the second half of a set that differs only in a
-       longer tREFI. The requests are reads, and a third of them are
-       full-line writes after every second load of the first 2,000 cycles
-       of each half, because LOAD_TIMING waits for WRITES_BUSY to fall and
-       a write held by a re-time would free the bus. No device model
-       flag, every read returns its line within 1,024 cycles of its AR,
-       and the REFab and REFsb paid to each bank index stay within
-       ``refresh_limit`` of the tREFI ticks since the init table, with the
-       interval count kept across the change. Then 8 LOAD_TIMING commands
-       170 cycles apart alternate tRFC 400 and 384, each of which re-times:
-       no device model flag and every read completes, and their largest
-       latency is printed with no bound, because the bus is held through
-       the run. It runs on both builds
+       cycles, then a longer tREFI loaded with the traffic stopped (it is
+       refused while a round is owed, which under this traffic is nearly
+       always), and the same set repeated under traffic. A third of the
+       requests are full-line writes after every second load of the first
+       2,000 cycles of each half. No device model flag, every read returns
+       its line within 1,024 cycles of its AR, and the REFab and REFsb paid
+       to each bank index stay within ``refresh_limit`` of the tREFI ticks
+       since the init table, with the interval count kept across the
+       change. Then 8 periods of 170 cycles alternate tRFC 400 and 384,
+       each load written again while refused: no device model flag, every
+       read within 1,024 cycles, and every refusal one of the rows of the
+       command refusals table. It runs on both builds
+     - none
+   * - load_timing_churn
+     - power-down and self-refresh off, no capture, and 48 periods of 177
+       cycles, each writing the staging registers alternately with the reset
+       set and with tRP 21, tRCD 26, tRAS 43, tRC 65, tCL 55, tCWL 54 and
+       tWR 46, then LOAD_TIMING, a refused load written again next period,
+       and a host read after every second attempt. The device model's
+       refresh check and largest debt stay within ``refresh_limit`` 4,
+       every read returns its line with its first beat within 344 cycles of
+       its AR (a hold, then PREab, REFab, ACT, RD and tCL, and 24 cycles),
+       and at least 9 loads are accepted. load_timing_churn_varied draws
+       each period from 100 to 180 cycles. Both run on both builds
+     - none
+   * - load_timing_refusal
+     - changed sets every 80 cycles from the end of init until a tick
+       leaves a round owed, and a read held behind a changed set's hold and
+       another during a PHY update. In each case a changed spacing,
+       RUN_INIT, the unchanged set, tREFI alone and ``refresh_limit`` alone
+       are refused or accepted as the command refusals table gives, with
+       CMD_ERROR and STATE checked, then accepted once neither holds, with
+       a RUN_INIT that plays its table. It runs on both builds
+     - none
+   * - urgent_owner_spacing
+     - tCL 27, tCWL 16, tRCD 22, tRP 14, tRAS 37, tRC 57, tRRD_S/L 11/15,
+       tCCD_S/L/L_WR 9/9/13, tFAW 45, tWR 79, tWTR_S/L 2/21, tRTP 10,
+       tRFC/tRFCsb 330/156, tREFI 2715 and ``refresh_limit`` 4, capture from
+       eight streams at the zero-loss rate, host reads of 1 to 6 beats
+       about every 24 cycles and full or partial writes about every 40,
+       for 30,000 cycles. The urgent owner rule is checked by
+       ``eph_sched_urgent_bound``, and some host reads must become urgent.
+       It runs on both builds
+     - none
+   * - max_timing_set
+     - the largest set LOAD_TIMING accepts (tCL and tCWL 128, tRCD 120, tRP
+       128, tRAS 127, tRC and every tRRD, tCCD, tFAW, tWR, tWTR and tRTP
+       255, tRFC and tRFCsb 1023, tREFI 65535, ``refresh_limit`` 8), with
+       capture at one record per 1,024 cycles a stream, a read about every
+       600 cycles and a write about every 900, for ``refresh_limit`` + 2
+       tREFI intervals: no loss, every read's and write's data, at least one
+       refresh, and the scheduler's idle and urgent bounds. It runs on both
+       builds
      - none
    * - update_every_cycle_refresh
      - ``refresh_limit`` 2 and ``ctrlupd_interval`` 1, for 20,000 cycles of
