@@ -506,6 +506,13 @@ Weaknesses found
        the end of every init table, while the block keeps its account
        across a RUN_INIT after the first, so the model's refresh checks are
        off after such a table. load_timing_refusal plays one.
+   * - scheduler testbench's turnaround
+     - The scheduler unit testbench's reference model requires tCCD_S
+       between an RD and a WR as well as tCL + 10 - tCWL, which the timing
+       engine and the device model do not. It never shows with the reset
+       set, but with tCCD_S above about 12 clocks it would report false
+       violations, so its cases with long spacings raise only tCCD_L or
+       tCCD_L_WR.
    * - urgent owner at the top level
      - The urgent owner rule is checked at the top level only by the
        scheduler's assertion, because the testbench cannot see the owner
