@@ -69,15 +69,6 @@ Failing tests and missed targets
        scheduler unit testbench makes the case and checks the return to
        Write.
 
-   * - CI time
-     - The requirements aim CI at half an hour. ``.ci/run`` on a clean
-       clone of this revision took 30 minutes 12 seconds at eight jobs,
-       with other jobs on the machine for its first seven minutes. The
-       revision before last took 18 minutes 52 seconds on the same
-       machine. This revision adds three top-level tests (five runs over
-       both lists) and makes three longer, update_read_phase_idle and
-       urgent_capture_writes taking 75 to 87 s each on a loaded machine.
-
    * - whole-design equivalence with the pulse rule
      - ``make equiv`` runs ``eph_dmc`` with the pulse rule on and plain
        controls for the clears of the reset synchronizer. It gave no answer

@@ -88,14 +88,11 @@ time, `dv/mutants/README.rst`). CI calls it through `.ci/run`. The steps run sid
 ends. The two top-level builds start first and compile their C++ on those slots, the model's
 evaluation at -O1 and the test code at -O0. The mutant run, niced, starts once the front ends of
 both builds are done, and the unit testbenches, one at a time, once both are built. On a clean
-clone of this revision's final RTL and tests with an empty HOME, `.ci/run` passed in 30 minutes 12
-seconds at eight jobs on an 8-core machine with 23 GB, its first seven minutes beside the ECC
-build's equivalence check and gate-level simulation and its first three beside a stopped earlier
-run: lint, elab, the nine formal tasks, the
-unit testbenches, both top-level lists (101 passing runs on the 32-bit build and 87 on the ECC build,
-with the five tests listed as failing), coverage, and the mutant run of all 58 active rows (50
-killed, 6 proved equivalent, 2 waived). The commits after that run change only documents and
-`tools/README.rst`.
+clone of this revision's final RTL and tests with an empty HOME, `.ci/run` passed in 20 minutes 22
+seconds at eight jobs on an 8-core machine with 23 GB: lint, elab, the nine formal tasks, the unit
+testbenches, both top-level lists (108 passing runs on the 32-bit build and 92 on the ECC build,
+with the three tests listed as failing), coverage, and the mutant run of all 67 active rows (59
+killed, 6 proved equivalent, 2 waived). The commits after that run change only documents.
 Other targets are `formal-deep` (the deeper proofs), `test-long` (zero_loss on seeds 2 to 10),
 `test-long-ecc` (ecc_zero_loss on seeds 2 to 10 and ecc_zero_loss_stored on the ECC build),
 `model`, `synth`, `pnr`, `equiv`, `gate` and `test-4state`. The whole design is past 40,000 cells,
@@ -131,7 +128,7 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 | Synthesized netlists against the RTL | equal | every unit of both builds equal, the scheduler, register and refresh units on the final RTL. `eph_dmc` with the pulse rule on gave no answer after three settings (listed) | `make equiv`, `make equiv ECC=1` |
 | Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | on the final RTL: 32-bit, reset check and register_smoke, worked_example, full_capture pass; ECC build, reset check and register_smoke, full_capture, ecc_host_corrected, scrub_correct, fill_zero pass | `make gate`, `make gate ECC=1` |
 | Power-down and self-refresh exit, host read from AR to first data | 55 and 238 cycles (reset timing set) | 39 and 217 cycles (pd_entry_exit, sr_entry_exit) | `make test` |
-| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.7% of 4,229 lines and 97.9% of 2,006 branches over the 101 32-bit and 87 ECC passing runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
+| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.6% of 4,326 lines and 97.7% of 2,051 branches over the 108 32-bit and 92 ECC passing runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
 
 Other runs: `make formal` passes its nine tasks, with the merger's bounded proof (order, no loss or
 duplication, depth 13, 12 with flush), the timing engine's unbounded proof at two bank groups of two
