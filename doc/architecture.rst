@@ -953,10 +953,14 @@ so the look-ahead still equals the depth.
        command and one row command, and asks the timing engine for the
        earliest legal slot of each. This is the exact check: it uses the
        exact timers and the bank state, so a pick made from stale readiness
-       becomes a bubble and its request stays queued. A PRE, PREab or REF
-       that meets the same cycle's column command to one of its banks also
-       becomes a bubble. The two commands and the NOP after each two-clock
-       command are then placed and registered onto the DFI outputs.
+       becomes a bubble and its request stays queued. The column command is
+       placed first and the row command in the earliest legal slot that
+       stays clear of it, except that the urgent owner's PRE or ACT is placed
+       first and the column command after it. A row command that meets the
+       same cycle's column command in one of its banks becomes a bubble, or,
+       when the row command is the owner's, the column command does. The two
+       commands and the NOP after each two-clock command are then placed and
+       registered onto the DFI outputs.
 
 The ready stage does not see the commands in the three stages behind it. The
 masks in select 1 keep two commands for one bank, and two column commands for
@@ -985,8 +989,33 @@ are the terms of the command a cycle earlier, so the drop adds no compare to
 the select 2 path. Select 1 does not mask a pick that select 2 dropped, and
 it picks the same request again in the next cycle, ahead of younger ones. The
 urgent owner therefore does not lose its turn to a pick that select 3 could
-not place. A hold also drops every pick in select 2, so the first pick after
-a hold is the owner's. The exact check in select 3 catches what is left, such
+not place.
+
+A hold stops the pipeline at select 2. Select 2 passes nothing while
+``hold`` is high, and select 3 places what it holds whether or not ``hold``
+is high, because select 2 passed it in a cycle without the hold. A pick is
+therefore never lost between select 2 and select 3, and a single cycle
+without ``hold`` between two holds (``ctrlupd_interval`` 1) still issues the
+pick of that cycle, in the first cycle of the next hold. Under a hold the
+scheduler is quiet once select 3 and the DFI outputs are empty, which is at
+most two cycles after the hold rises. The first pick after a hold is the
+owner's, because no pick made during it was masked.
+
+The engine takes in a changed timing set for three cycles (``retiming``) and
+places nothing in them. Select 2 passes nothing in those cycles either, so the
+only pick that a changed set can cost is the one passed in the cycle before
+the first of them. Select 1 masks that pick for one cycle, and its
+replacement is dropped in the next, so it is picked again ahead of younger
+requests.
+
+The urgent owner's row command is marked in select 2 (its entry and queue
+match the owner's), and select 3 places a marked PRE or ACT first. Otherwise
+a column command placed first can take the only slots of a PRE (2 and 3)
+or of a two-clock ACT (1 to 3), and select 1 would already mask the owner
+while younger requests' row commands go ahead. The column command then
+takes the earliest legal slot clear of the row command and of its second
+clock, or becomes a bubble. It is not the owner's, so the mode's order
+allows this. The exact check in select 3 catches what is left, such
 as a PRE that meets the column command of its cycle or a row that closed in
 between.
 
