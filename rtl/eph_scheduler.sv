@@ -145,6 +145,10 @@ module eph_scheduler
   logic row_ok;
   logic [1:0] row_slot;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic engine_retiming;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   eph_timing_engine #(
       .CFG(CFG),
       .LookCycles(4)
@@ -172,6 +176,8 @@ module eph_scheduler
       .row_valid(engine_row_valid),
       .row_cmd(engine_row_cmd),
       .row_bank(engine_row_bank),
+      .row_first(1'b0),
+      .retiming(engine_retiming),
       .col_ok(col_ok),
       .col_slot(col_slot),
       .row_ok(row_ok),
