@@ -942,10 +942,10 @@ so the look-ahead still equals the depth.
        with an 8 x 8 age compare of the winners. As built, it ORs each
        entry's block results, which gives the oldest candidate of the class,
        muxes its fields, drops a pick that meets select 3's commands or that
-       has no legal slot in its placement cycle (below), and
-       chooses the column command of the mode and the row command by power,
-       refresh, urgent, owned, current order (select 3's priorities in
-       the plan). The owned class holds the batch reads in their banks and
+       has no legal slot in its placement cycle (below), drops the column
+       pick beside the urgent owner's PRE or ACT, and chooses the column
+       command of the mode and the row command by power, refresh, urgent,
+       owned, current order (select 3's priorities in the plan). The owned class holds the batch reads in their banks and
        the old capture writes. In Read an old capture write ranks as other
        against the reads, because it goes first among writes only.
    * - select 3
@@ -954,11 +954,9 @@ so the look-ahead still equals the depth.
        earliest legal slot of each. This is the exact check: it uses the
        exact timers and the bank state, so a pick made from stale readiness
        becomes a bubble and its request stays queued. The column command is
-       placed first and the row command in the earliest legal slot that
-       stays clear of it, except that the urgent owner's PRE or ACT is placed
-       first and the column command after it. A row command that meets the
-       same cycle's column command in one of its banks becomes a bubble, or,
-       when the row command is the owner's, the column command does. The two
+       placed first and the row command in the earliest legal slot whose
+       clocks stay clear of it. A row command that meets the same cycle's
+       column command in one of its banks becomes a bubble. The two
        commands and the NOP after each two-clock command are then placed and
        registered onto the DFI outputs.
 
@@ -999,25 +997,33 @@ without ``hold`` between two holds (``ctrlupd_interval`` 1) still issues the
 pick of that cycle, in the first cycle of the next hold. Under a hold the
 scheduler is quiet once select 3 and the DFI outputs are empty, which is at
 most two cycles after the hold rises. The first pick after a hold is the
-owner's, because no pick made during it was masked.
+owner's, because no pick made during it was masked. Select 3's commands
+in a held cycle count in the in-flight masks and in select 2's drops, as in
+any other cycle.
 
 The engine takes in a changed timing set for three cycles (``retiming``) and
-places nothing in them. Select 2 passes nothing in those cycles either, so the
-only pick that a changed set can cost is the one passed in the cycle before
-the first of them. Select 1 masks that pick for one cycle, and its
-replacement is dropped in the next, so it is picked again ahead of younger
-requests.
+places nothing in them, and select 2 passes nothing in them either. The pick
+that select 2 passed in the cycle before the first of them is not placed,
+and select 1 masks it for two cycles, from select 2's choice and then from
+select 3. The ready stage reports nothing ready during the three cycles, and
+the flush loads then keep every command waiting for up to tXS + 3 clocks,
+so no younger request can be picked ahead of it while the mask lasts.
 
-The urgent owner's row command is marked in select 2 (its entry and queue
-match the owner's), and select 3 places a marked PRE or ACT first. Otherwise
-a column command placed first can take the only slots of a PRE (2 and 3)
-or of a two-clock ACT (1 to 3), and select 1 would already mask the owner
-while younger requests' row commands go ahead. The column command then
-takes the earliest legal slot clear of the row command and of its second
-clock, or becomes a bubble. It is not the owner's, so the mode's order
-allows this. The exact check in select 3 catches what is left, such
-as a PRE that meets the column command of its cycle or a row that closed in
-between.
+Select 2 passes no column command in a cycle in which either queue's row
+pick is the urgent owner's PRE or ACT and is not dropped. Placed beside it,
+a column command placed first could take the only legal slots of a PRE (2
+and 3) or of a two-clock ACT (1 to 3), and select 1 would already mask the
+owner while younger requests' row commands went ahead. Placed after it, the
+column command could find no slot and be masked while younger column
+commands went ahead. A dropped column pick is not masked, so its request is
+picked again in the next cycle ahead of younger ones, at the cost of one
+column slot for each row command of the owner. The owner's row pick is known
+from a per-entry owner mask, registered from the owner's entry and queue,
+that select 2 reduces with the row pick's fields. A row pick so marked may
+still give way to a refresh or power command, and the column command is then
+dropped needlessly, which costs a slot and nothing else. The exact check in
+select 3 catches what is left, such as a PRE that meets the column command of
+its cycle or a row that closed in between.
 
 The scheduler is split into units of under about 600 lines each: the
 candidate and ready stage, the select stages, the issue stage with the bank

@@ -1509,3 +1509,61 @@ changed as given in the architecture (Timing engine).
      - Both say a spacing (a timing field other than tREFI and fgr_mode),
        and ``refresh_limit`` joins the owed refusal.
      - document change; register control unit testbench
+
+
+Review of the hold at select 2 and the owner's row command
+----------------------------------------------------------
+
+The plan to stop the pipeline at select 2 under a hold, so that a single
+cycle without ``hold`` between two updates still issues a pick, and to place
+the urgent owner's PRE or ACT ahead of the column command of its cycle, was
+reviewed before its RTL was written. The review worked holds of one to
+several cycles with one-cycle gaps (controller updates at intervals 1 and 2,
+PHY requests dropped early, RUN_INIT's launch and flush, power entry), every
+slot combination of an owner's PRE or ACT beside a column command, and the
+quiesce, and found the hold part sound. The faults below changed the owner
+part to the rule in the architecture (Pipeline): select 2 passes no column
+command beside the owner's row command, and select 3 keeps its order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Owner write 38's ACT legal from slot 2 placed first, old capture write
+       5's WR legal from slot 1 beside it: the WR finds no two free clocks
+       and is not placed, select 1 masks write 5 for two cycles, and a
+       younger write's WR issues two cycles ahead of it, against the order
+       among writes.
+     - high
+     - Select 2 drops the column pick in a cycle in which the owner's PRE or
+       ACT passes, so it is picked again unmasked; select 3 places the column
+       command first as before, and the engine needs no row-first order.
+     - owner_row_first, eph_owner_watch, scheduler unit testbench
+   * - H2
+     - The plan's "clear of the row command and of its second clock" lets a
+       WR in slot 0 share slot 1 with an owner's PRE there.
+     - medium
+     - Gone with H1's fix, because the order of select 3 is unchanged.
+     - timing unit testbench (placement sweep)
+   * - H3
+     - The plan said a changed set's lost pick is masked for one cycle and
+       then picked again; it is masked for two, and order is kept because the
+       ready stage reports nothing for three cycles and the flush loads then
+       hold every command, not because it is picked again.
+     - medium
+     - The architecture states that mechanism.
+     - document change
+   * - H4
+     - The plan left open whether select 3's command in a held cycle counts
+       in the in-flight masks; left out, select 1 picks the placed request
+       again and the exact check makes a bubble of it.
+     - low
+     - Select 3's commands count in the masks and drops in every cycle.
+     - scheduler unit testbench (hold gaps)
+
