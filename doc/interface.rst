@@ -1582,7 +1582,10 @@ Scheduling rules
 ----------------
 
 The scheduler issues at most one column command (RD or WR) and one row
-command per cycle, in different slots, in the earliest legal slot of each.
+command per cycle, in different slots. The column command takes its earliest
+legal slot and the row command the earliest legal slot clear of it. No
+column command is picked beside the urgent owner's PRE or ACT, so that the
+owner's command takes its earliest legal slot.
 Column commands go to row hits of the current mode's queue, oldest first.
 Row commands go to the oldest request whose ACT or PRE is legal, and a PRE is
 taken only when no request of the current mode hits the bank's open row.
