@@ -85,10 +85,12 @@ module eph_sched_issue
         !ref_urgent_index[s3_col.bank[BankBits-1:BankGroupBits]] && !pwr_hold;
   end
 
-  assign engine_col_valid = s3_col.valid && col_state_ok && !hold;
+  // Select 3 offers what it holds under a hold too, because select 2 passed it in a cycle
+  // without one. A single free cycle between two holds then still issues its pick.
+  assign engine_col_valid = s3_col.valid && col_state_ok;
   assign engine_col_write = s3_col.write;
   assign engine_col_bank  = s3_col.bank;
-  assign engine_row_valid = s3_row.valid && row_state_ok && !hold;
+  assign engine_row_valid = s3_row.valid && row_state_ok;
   assign engine_row_cmd   = s3_row.cmd;
   assign engine_row_bank  = s3_row.bank;
 
@@ -190,7 +192,7 @@ module eph_sched_issue
     end
   end
 
-  assign quiet = hold && !dfi_col.valid && !dfi_row.valid;
+  assign quiet = hold && !s3_col.valid && !s3_row.valid && !dfi_col.valid && !dfi_row.valid;
 
 `ifndef SYNTHESIS
   // assertions wait for the first reset, because a random start can break them before it
@@ -213,9 +215,25 @@ module eph_sched_issue
       !(dfi_row.cmd == CmdRefsb &&
         dfi_row_index == dfi_col.bank[BankBits-1:BankGroupBits]));
 
+  // from the second cycle of a hold nothing is placed
+  logic hold_before;
+  always @(posedge clk) hold_before <= rst_n && hold;
+
   eph_sched_hold_stops_issue :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      hold |=> !dfi_col.valid && !dfi_row.valid);
+      hold && hold_before |-> !col_ok && !row_ok);
+
+  // what select 2 passed is offered to the engine unless the bank state makes it a bubble
+  eph_sched_offer_col :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s3_col.valid && col_state_ok |-> engine_col_valid);
+  eph_sched_offer_row :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s3_row.valid && row_state_ok |-> engine_row_valid);
+
+  // once quiet, the scheduler stays quiet until the hold ends
+  eph_sched_quiet_stays :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) quiet |=> quiet || !hold);
 
   eph_sched_power_hold_only_power :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

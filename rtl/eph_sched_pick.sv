@@ -13,9 +13,12 @@ module eph_sched_pick
     input eph_timing_t timing,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic hold,
+    // the engine takes in a changed set and places nothing
+    input logic retiming,
     input logic mode_write,
     input logic owner_valid,
     input logic owner_read,
+    input logic [EntryBits-1:0] owner_entry,
 
     // ready stage registers
     input logic [WqDepth-1:0] wq_col,
@@ -154,10 +157,26 @@ module eph_sched_pick
   eph_col_pick_t rq_col_next;
   eph_row_pick_t wq_row_next;
   eph_row_pick_t rq_row_next;
+  logic [WqDepth-1:0] wq_owner;
+  logic [RqDepth-1:0] rq_owner;
+  logic wq_row_owner;
+  logic rq_row_owner;
   eph_col_pick_t col_choice;
   eph_row_pick_t row_choice;
-  eph_col_pick_t s3_col_live;
-  eph_row_pick_t s3_row_live;
+  logic owner_row;
+
+  // the urgent owner's entry, one-hot per queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_owner <= '0;
+      rq_owner <= '0;
+    end else begin
+      wq_owner <= '0;
+      rq_owner <= '0;
+      if (owner_valid && !owner_read) wq_owner[owner_entry[$clog2(WqDepth)-1:0]] <= 1'b1;
+      if (owner_valid && owner_read) rq_owner[owner_entry[$clog2(RqDepth)-1:0]] <= 1'b1;
+    end
+  end
 
   // select 1 and the fields of select 2, one per queue
   eph_sched_queue_pick #(
@@ -175,13 +194,15 @@ module eph_sched_pick
       .bank_open(bank_open),
       .col_choice(col_choice),
       .row_choice(row_choice),
-      .s3_col(s3_col_live),
-      .s3_row(s3_row_live),
+      .s3_col(s3_col),
+      .s3_row(s3_row),
       .dfi_col(dfi_col),
       .dfi_row(dfi_row),
       .group_long(group_long),
       .col_next(wq_col_next),
-      .row_next(wq_row_next)
+      .owner(wq_owner),
+      .row_next(wq_row_next),
+      .row_owner(wq_row_owner)
   );
 
   eph_sched_queue_pick #(
@@ -199,13 +220,15 @@ module eph_sched_pick
       .bank_open(bank_open),
       .col_choice(col_choice),
       .row_choice(row_choice),
-      .s3_col(s3_col_live),
-      .s3_row(s3_row_live),
+      .s3_col(s3_col),
+      .s3_row(s3_row),
       .dfi_col(dfi_col),
       .dfi_row(dfi_row),
       .group_long(group_long),
       .col_next(rq_col_next),
-      .row_next(rq_row_next)
+      .owner(rq_owner),
+      .row_next(rq_row_next),
+      .row_owner(rq_row_owner)
   );
 
   // the refresh candidate shows a REFsb from the cycle after its index closes until it is placed
@@ -231,16 +254,6 @@ module eph_sched_pick
       end
       s2_pwr <= pwr_pick;
       if (any_busy) s2_pwr.valid <= 1'b0;
-    end
-  end
-
-  // select 3's commands, if it places them: a hold places nothing
-  always_comb begin
-    s3_col_live = s3_col;
-    s3_row_live = s3_row;
-    if (hold) begin
-      s3_col_live.valid = 1'b0;
-      s3_row_live.valid = 1'b0;
     end
   end
 
@@ -294,23 +307,23 @@ module eph_sched_pick
     for (int rank = 0; rank < MaxRanks; rank++) begin
       logic s3_act;
       logic dfi_act;
-      s3_act = act_like(s3_row_live) && eph_rank_of(s3_row_live.bank) == rank;
+      s3_act = act_like(s3_row) && eph_rank_of(s3_row.bank) == rank;
       dfi_act = act_like(dfi_row) && eph_rank_of(dfi_row.bank) == rank;
 
-      col_late_rank[rank] = hold || col_late_earlier[rank][mode_write] ||
-          (s3_col_live.valid && col_late[{eph_rank_of(s3_col_live.bank) != rank,
-                                          s3_col_live.write, mode_write}].select3) ||
+      col_late_rank[rank] = col_late_earlier[rank][mode_write] ||
+          (s3_col.valid && col_late[{eph_rank_of(s3_col.bank) != rank,
+                                          s3_col.write, mode_write}].select3) ||
           (dfi_col.valid && (col_late[{eph_rank_of(dfi_col.bank) != rank, dfi_col.write,
                                        mode_write}].outputs & dfi_col_slot) != '0);
 
       for (int group = 0; group < BankGroups; group++) begin
         act_late_group[rank][group] = act_late_earlier[rank][group] ||
-            (s3_act && act_late[act_kind(s3_row_live, 1'b0, BankGroupBits'(group))].select3) ||
+            (s3_act && act_late[act_kind(s3_row, 1'b0, BankGroupBits'(group))].select3) ||
             (dfi_act && (act_late[act_kind(dfi_row, 1'b0, BankGroupBits'(group))].outputs &
                          dfi_act_slot) != '0);
       end
       refsb_late_rank[rank] = refsb_late_earlier[rank] ||
-          (s3_act && act_late[act_kind(s3_row_live, 1'b1, '0)].select3) ||
+          (s3_act && act_late[act_kind(s3_row, 1'b1, '0)].select3) ||
           (dfi_act && (act_late[act_kind(dfi_row, 1'b1, '0)].outputs & dfi_act_slot) != '0);
     end
   end
@@ -359,11 +372,11 @@ module eph_sched_pick
     // the column command of the current mode, unless it meets select 3's commands or has no
     // legal slot in its placement cycle
     col = mode_write ? wq_col_next : rq_col_next;
-    if (col_late_rank[eph_rank_of(col.bank)] || (s3_col_live.valid &&
-        col.bank[BankGroupBits-1:0] == s3_col_live.bank[BankGroupBits-1:0])) begin
+    if (col_late_rank[eph_rank_of(col.bank)] || (s3_col.valid &&
+        col.bank[BankGroupBits-1:0] == s3_col.bank[BankGroupBits-1:0])) begin
       col.valid = 1'b0;
     end
-    if (eph_cmd_meets(col.bank, s3_row_live.valid, s3_row_live.cmd, s3_row_live.bank)) begin
+    if (eph_cmd_meets(col.bank, s3_row.valid, s3_row.cmd, s3_row.bank)) begin
       col.valid = 1'b0;
     end
 
@@ -382,17 +395,17 @@ module eph_sched_pick
 
     ref_ok = s2_ref;
     pwr_ok = s2_pwr;
-    if (hold || row_drop(wq_row_next, s3_col_live, s3_row_live) || act_late_pick(wq_row_next)) begin
+    if (row_drop(wq_row_next, s3_col, s3_row) || act_late_pick(wq_row_next)) begin
       wq_row_ok.valid = 1'b0;
     end
-    if (hold || row_drop(rq_row_next, s3_col_live, s3_row_live) || act_late_pick(rq_row_next)) begin
+    if (row_drop(rq_row_next, s3_col, s3_row) || act_late_pick(rq_row_next)) begin
       rq_row_ok.valid = 1'b0;
     end
-    if (hold || row_drop(s2_ref, s3_col_live, s3_row_live) || act_late_pick(s2_ref) ||
-        eph_is_refresh(s3_row_live.valid, s3_row_live.cmd)) begin
+    if (row_drop(s2_ref, s3_col, s3_row) || act_late_pick(s2_ref) ||
+        eph_is_refresh(s3_row.valid, s3_row.cmd)) begin
       ref_ok.valid = 1'b0;
     end
-    if (hold || s3_col_live.valid || s3_row_live.valid) pwr_ok.valid = 1'b0;
+    if (s3_col.valid || s3_row.valid) pwr_ok.valid = 1'b0;
 
     // Urgent first, then owned, current and other. Two urgent requests go the urgent owner's
     // way, since each queue's oldest urgent request is the owner whenever its command is ready,
@@ -422,9 +435,19 @@ module eph_sched_pick
       row_choice = request;
     end
 
-    // a power command goes alone
+    // A power command goes alone. No column command goes beside the urgent owner's PRE or ACT,
+    // because a column command placed first could take the row command's only legal slots, and
+    // a dropped column pick is picked again unmasked.
+    owner_row = (wq_row_ok.valid && wq_row_owner) || (rq_row_ok.valid && rq_row_owner);
     col_choice = col;
-    if (row_choice.valid && row_choice.src == SrcPower) col_choice.valid = 1'b0;
+    if (owner_row || (row_choice.valid && row_choice.src == SrcPower)) col_choice.valid = 1'b0;
+
+    // A hold or a changed set stops the pipeline here, and select 3 places what it already
+    // holds. The in-flight masks see the stop, so select 1 picks the same requests again.
+    if (hold || retiming) begin
+      col_choice.valid = 1'b0;
+      row_choice.valid = 1'b0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -445,20 +468,20 @@ module eph_sched_pick
       any_busy <= 1'b0;
     end else begin
       busy_banks <= eph_cmd_banks(row_choice.valid, row_choice.cmd, row_choice.bank) |
-          eph_cmd_banks(s3_row_live.valid, s3_row_live.cmd, s3_row_live.bank) |
+          eph_cmd_banks(s3_row.valid, s3_row.cmd, s3_row.bank) |
           eph_cmd_banks(dfi_row.valid, dfi_row.cmd, dfi_row.bank) |
           eph_cmd_banks(col_choice.valid, CmdRd, col_choice.bank) |
-          eph_cmd_banks(s3_col_live.valid, CmdRd, s3_col_live.bank) |
+          eph_cmd_banks(s3_col.valid, CmdRd, s3_col.bank) |
           eph_cmd_banks(dfi_col.valid, CmdRd, dfi_col.bank);
       ref_busy <= eph_is_refresh(row_choice.valid, row_choice.cmd) ||
-          eph_is_refresh(s3_row_live.valid, s3_row_live.cmd) ||
+          eph_is_refresh(s3_row.valid, s3_row.cmd) ||
           eph_is_refresh(dfi_row.valid, dfi_row.cmd);
-      any_busy <= row_choice.valid || s3_row_live.valid || dfi_row.valid || col_choice.valid ||
-          s3_col_live.valid || dfi_col.valid;
+      any_busy <= row_choice.valid || s3_row.valid || dfi_row.valid || col_choice.valid ||
+          s3_col.valid || dfi_col.valid;
     end
   end
 
-  assign group_long = s3_col_live.write ? wr_group_long : rd_group_long;
+  assign group_long = s3_col.write ? wr_group_long : rd_group_long;
 
 `ifndef SYNTHESIS
   // assertions wait for the first reset, because a random start can break them before it
@@ -471,6 +494,16 @@ module eph_sched_pick
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       refsb_wait && eph_refresh_first(refsb_urgent, 1'b1, row_choice.cls == ClassUrgent) |->
       !(row_choice.valid && row_choice.cmd == CmdAct));
+
+  // no column command passes beside the urgent owner's row command
+  eph_sched_owner_row_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      row_choice.valid && row_choice.src == SrcQueue && owner_row |-> !col_choice.valid);
+
+  // nothing passes select 2 under a hold or while the engine takes in a changed set
+  eph_sched_stop_at_select2 :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      hold || retiming |-> !col_choice.valid && !row_choice.valid);
 
   // a refresh PRE is not picked again while it is on its way to the DFI
   eph_sched_ref_pre_once :

@@ -31,10 +31,13 @@ module eph_sched_queue_pick
     input eph_row_pick_t dfi_row,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic group_long,
+    // the urgent owner's entry, if it is in this queue
+    input logic [Depth-1:0] owner,
 
     // select 2
     output eph_col_pick_t col_next,
-    output eph_row_pick_t row_next
+    output eph_row_pick_t row_next,
+    output logic row_owner
 );
 
   logic [Depth-1:0] col_mask;
@@ -118,6 +121,7 @@ module eph_sched_queue_pick
         row: col_addr.row,
         col: col_addr.col
     };
+    row_owner = (row_pick & owner) != '0;
     row_next = '{
         valid: row_valid,
         src: SrcQueue,

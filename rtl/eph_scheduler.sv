@@ -144,10 +144,7 @@ module eph_scheduler
   logic [1:0] col_slot;
   logic row_ok;
   logic [1:0] row_slot;
-
-  /* verilator lint_off UNUSEDSIGNAL */
   logic engine_retiming;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   eph_timing_engine #(
       .CFG(CFG),
@@ -176,7 +173,6 @@ module eph_scheduler
       .row_valid(engine_row_valid),
       .row_cmd(engine_row_cmd),
       .row_bank(engine_row_bank),
-      .row_first(1'b0),
       .retiming(engine_retiming),
       .col_ok(col_ok),
       .col_slot(col_slot),
@@ -408,9 +404,11 @@ module eph_scheduler
       .rst_n(rst_n),
       .timing(timing),
       .hold(hold),
+      .retiming(engine_retiming),
       .mode_write(mode_write),
       .owner_valid(owner_valid),
       .owner_read(owner_read),
+      .owner_entry(owner_entry),
       .wq_col(r_wq_col),
       .wq_col_class(r_wq_col_class),
       .wq_row(r_wq_row),

@@ -7,9 +7,6 @@ module eph_slot_place
     input logic [DfiPhases-1:0] col_legal,
 
     input logic row_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic row_first,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic row_two_clock,
     input logic row_meets_col,
     input logic [DfiPhases-1:0] row_legal,

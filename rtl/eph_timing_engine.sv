@@ -37,9 +37,6 @@ module eph_timing_engine
     input logic row_valid,
     input eph_cmd_e row_cmd,
     input logic [BankBits-1:0] row_bank,
-    // the row command is the urgent owner's and is placed ahead of the column command
-    input logic row_first,
-
     // a changed set is taken in and nothing is placed
     output logic retiming,
     output logic col_ok,
@@ -339,7 +336,6 @@ module eph_timing_engine
       .col_valid(col_offer),
       .col_legal(col_legal),
       .row_valid(row_offer),
-      .row_first(row_first),
       .row_two_clock(row_two_clock),
       .row_meets_col(row_meets_col),
       .row_legal(row_legal),

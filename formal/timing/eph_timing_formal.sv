@@ -198,7 +198,6 @@ module eph_timing_formal
       .row_valid(row_valid),
       .row_cmd(row_cmd),
       .row_bank(row_bank),
-      .row_first(1'b0),
       .retiming(),
       .col_ok(col_ok),
       .col_slot(col_slot),

@@ -84,7 +84,6 @@ module tb_eph_timing;
         .row_valid(row_valid),
         .row_cmd(row_cmd),
         .row_bank(row_bank),
-        .row_first(1'b0),
         .retiming(),
         .col_ok(col_ok[engine]),
         .col_slot(col_slot[engine]),
