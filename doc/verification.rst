@@ -562,6 +562,20 @@ listed in the known issues.
        refresh, and the scheduler's idle and urgent bounds. It runs on both
        builds
      - none
+   * - owner_row_first
+     - ``age_cap`` 191, ``batch_time`` 190 and ``capture_age_cap`` 103,
+       capture from eight streams at 67 records per 1,024 cycles each, and
+       three rounds of 6,000 cycles in which a host write of one full or
+       partial line comes with probability 1/5 a cycle and a one-line read
+       with probability 1/3 while fewer than 28 reads are outstanding, each
+       to a random line of rows 0x100 to 0x103 of a random bank. Every
+       request is answered within 50,000 cycles of its round, every read
+       returns the latest write, the host lines hold their last writes, and
+       some reads wait ``age_cap`` cycles or more. The load is beyond the
+       bus, so records are lost: the stored records other than markers keep
+       the model's merge order, and the record count equals the records
+       offered less LOSS_TOTAL plus the markers. It runs on both builds
+     - none
    * - update_every_cycle_refresh
      - ``refresh_limit`` 2 and ``ctrlupd_interval`` 1, for 20,000 cycles of
        capture at 0.3 record a cycle with a host request every 30 cycles

@@ -76,5 +76,6 @@
   `EPH_TEST(near_late_other_refresh)
   `EPH_TEST(urgent_owner_spacing)
   `EPH_TEST(max_timing_set)
+  `EPH_TEST(owner_row_first)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);

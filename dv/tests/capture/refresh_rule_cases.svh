@@ -88,6 +88,7 @@
     u_apb.read_ok(RegLossTotal, lost);
     $display("%s: LOSS_TOTAL %0d records", test_name, lost);
     if (lost == 0) cap_check_capture(cap_finish());
+    else rr_check_lossy_image(cap_finish(), lost);
     cap_check_reads(rr_reads);
     foreach (rr_writes[i])
       cap_expect(rr_writes[i].bresp == RespOkay, $sformatf("write at %09h response %0d", rr_writes[i].addr,
@@ -96,6 +97,40 @@
       cap_expect(dram_read_line(eph_burst_addr_t'(b)) === rr_written[b],
                  $sformatf("host line %07h differs in DRAM", b));
     $display("%s: %0d host reads, %0d host writes", test_name, rr_reads.size(), rr_writes.size());
+  endtask
+
+  // With records lost, the stored records other than markers must keep the model's merge order, and
+  // every record offered is stored or counted in LOSS_TOTAL.
+  task automatic rr_check_lossy_image(input eph_ref_pkg::eph_ref_capture capture, input logic [31:0] lost);
+    logic [63:0] records;
+    longint offered = 0;
+    longint markers = 0;
+    int next = 0;
+
+    read_status64(RegRecordsLo, records);
+    foreach (capture.merged[i]) if (!capture.merged[i].marker) offered++;
+    // a wrapped buffer keeps only the newest slots
+    for (longint i = longint'(records) > capture.slots() ? longint'(records) - capture.slots() : 0;
+         i < longint'(records); i++) begin
+      longint slot = longint'(capture.addr(i)) >> 5;
+      eph_record_t rec = eph_record_t'(cap_slot_data(dram_read_line(eph_burst_addr_t'(slot >> 1)), slot));
+      if (rec.source == LossMarkerSource) begin
+        markers++;
+        continue;
+      end
+      while (next < capture.merged.size() && (capture.merged[next].marker || capture.merged[next].rec != rec)) next++;
+      cap_checks++;
+      if (next == capture.merged.size()) begin
+        cap_fail($sformatf("stored record %0d out of merge order or never offered: %s", i,
+                           eph_ref_pkg::eph_ref_format(rec)));
+        break;
+      end
+      next++;
+    end
+    cap_expect(longint'(records) == offered - longint'(lost) + markers,
+               $sformatf("%0d records stored, %0d markers among them, %0d offered and %0d lost", records, markers,
+                         offered, lost));
+    $display("capture: %0d records stored with %0d markers, %0d offered, %0d lost", records, markers, offered, lost);
   endtask
 
   // new REFsb requests, with the device's debt of their index when raised

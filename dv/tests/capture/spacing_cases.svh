@@ -136,3 +136,101 @@
     cap_expect(u_phy.u_device.count_refab + u_phy.u_device.count_refsb > 0, "no refresh in the run");
     cap_expect(rr_reads.size() > 0 && rr_writes.size() > 0, "no host read or write in the run");
   endtask
+
+  // host lines of rows 0x100 to 0x103, any bank and column
+  localparam int OwnerRowBase = 'h100;
+  localparam int OwnerRows = 4;
+  // records per 1024 cycles of each stream, about 6.5% of cycles
+  localparam int OwnerStreamRate = 67;
+
+  function automatic eph_burst_addr_t owner_random_line();
+    return burst_of($urandom_range(BankGroups - 1), $urandom_range(BanksPerGroup - 1),
+                    OwnerRowBase + $urandom_range(OwnerRows - 1), $urandom_range(63), cfg_hash);
+  endfunction
+
+  // Host writes in a fifth of the cycles and one-line reads in a third, up to 28 outstanding, all on four
+  // rows of every bank, under capture from eight streams. The short age_cap makes many requests urgent at
+  // once, so that the owner's row command meets other requests' column and row commands in one cycle.
+  // The load is beyond the bus, so capture is checked as in a lossy run.
+  task automatic test_owner_row_first();
+    localparam int Rounds = 3;
+    localparam int Cycles = 6000;
+    localparam int ReadsMax = 28;
+    localparam int AnswerLimit = 50_000;
+    eph_axi_txn open_reads[$];
+    eph_axi_txn unanswered[$];
+    logic [31:0] lost;
+    int urgent_reads = 0;
+    longint start;
+
+    set_watchdog(Rounds * (Cycles + AnswerLimit) + 200_000);
+    cfg_policy.age_cap = 12'd191;
+    cfg_policy.batch_time = 16'd190;
+    cfg_policy.capture_age_cap = 12'd103;
+    cap_bring_up(cap_buffer(0, 64'h2_0000, 0, 0));
+    u_streams.keep_log = 0;
+    u_streams.random_flags = 1;
+    for (int s = 0; s < CFG.num_streams; s++) u_streams.configure(s, OwnerStreamRate, $urandom_range(ZeroLossSkew));
+    cap_arm_ok();
+    wait_cycles(8);
+    u_streams.start();
+
+    for (int round = 0; round < Rounds; round++) begin
+      int round_urgent = 0;
+      int first_read = rr_reads.size();
+
+      // load
+      for (int c = 0; c < Cycles; c++) begin
+        open_reads = open_reads.find(t) with (!t.done);
+        if ($urandom_range(4) == 0) begin
+          eph_burst_addr_t burst = owner_random_line();
+          logic [LineBits-1:0] line = random_line();
+          logic [LineBytes-1:0] strobes = $urandom_range(1) != 0 ? '1 : random_strobes();
+          eph_axi_txn t;
+          owner_first_touch(burst);
+          rr_written[burst] = merge_line(rr_written[burst], line, strobes);
+          start_line_write($urandom_range(15), burst, line, strobes, t);
+          rr_writes.push_back(t);
+        end
+        if (open_reads.size() < ReadsMax && $urandom_range(2) == 0) begin
+          eph_burst_addr_t burst = owner_random_line();
+          eph_axi_txn t = cap_read_txn(longint'(burst), 2);
+          owner_first_touch(burst);
+          u_axi.start_read(t);
+          rr_reads.push_back(t);
+          open_reads.push_back(t);
+        end
+        wait_cycles(1);
+      end
+
+      // every request answered within the limit
+      start = cycle;
+      do begin
+        wait_cycles(64);
+        unanswered = rr_reads.find(t) with (!t.done);
+        unanswered = {unanswered, rr_writes.find(t) with (!t.done)};
+      end while (unanswered.size() != 0 && cycle - start < AnswerLimit);
+      cap_expect(unanswered.size() == 0, $sformatf("round %0d: %0d host requests unanswered %0d cycles after the load",
+                                                   round, unanswered.size(), AnswerLimit));
+
+      for (int i = first_read; i < rr_reads.size(); i++)
+        if (rr_reads[i].done && rr_reads[i].first_data_cycle - rr_reads[i].accept_cycle >= longint'(cfg_policy.age_cap))
+          round_urgent++;
+      u_apb.read_ok(RegLossTotal, lost);
+      $display("owner_row_first: round %0d, %0d host reads, %0d answered after waiting age_cap cycles or more, LOSS_TOTAL %0d",
+               round, rr_reads.size() - first_read, round_urgent, lost);
+      urgent_reads += round_urgent;
+    end
+
+    cap_record_writes(rr_writes);
+    rr_stop_lossy();
+    $display("owner_row_first: %0d urgent host reads", urgent_reads);
+    cap_expect(urgent_reads > 0, "no host read became urgent");
+  endtask
+
+  // the model's and the final image's starting value of a host line
+  function automatic void owner_first_touch(input eph_burst_addr_t burst);
+    if (rr_written.exists(longint'(burst))) return;
+    cap_preset_lines(longint'(burst), 1);
+    rr_written[longint'(burst)] = dram_read_line(burst);
+  endfunction
