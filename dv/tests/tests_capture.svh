@@ -21,6 +21,7 @@
 `include "capture/init_table_cases.svh"
 `include "capture/refresh_rule_cases.svh"
 `include "capture/spacing_cases.svh"
+`include "capture/update_gap_cases.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -76,5 +77,6 @@
   `EPH_TEST(near_late_other_refresh)
   `EPH_TEST(urgent_owner_spacing)
   `EPH_TEST(max_timing_set)
+  `EPH_TEST(phy_update_gaps)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);
