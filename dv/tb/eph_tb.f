@@ -13,3 +13,4 @@ dv/tb/eph_merger_check.sv
 dv/tb/eph_merger_drain.sv
 dv/tb/eph_capture_watch.sv
 dv/tb/eph_dfi_trace.sv
+dv/tb/eph_owner_watch.sv
