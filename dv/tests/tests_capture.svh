@@ -22,6 +22,7 @@
 `include "capture/refresh_rule_cases.svh"
 `include "capture/spacing_cases.svh"
 `include "capture/update_gap_cases.svh"
+`include "capture/update_interval_cases.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -79,5 +80,8 @@
   `EPH_TEST(max_timing_set)
   `EPH_TEST(owner_row_first)
   `EPH_TEST(phy_update_gaps)
+  `EPH_TEST(update_interval_one)
+  `EPH_TEST(update_interval_two)
+  `EPH_TEST(update_interval_three)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);
