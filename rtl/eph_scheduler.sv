@@ -145,6 +145,7 @@ module eph_scheduler
   logic row_ok;
   logic [1:0] row_slot;
   logic engine_retiming;
+  logic s3_row_first;
 
   eph_timing_engine #(
       .CFG(CFG),
@@ -173,6 +174,7 @@ module eph_scheduler
       .row_valid(engine_row_valid),
       .row_cmd(engine_row_cmd),
       .row_bank(engine_row_bank),
+      .row_first(s3_row_first),
       .retiming(engine_retiming),
       .col_ok(col_ok),
       .col_slot(col_slot),
@@ -428,7 +430,8 @@ module eph_scheduler
       .dfi_row(dfi_row),
       .dfi_cmd(dfi_cmd),
       .s3_col(s3_col),
-      .s3_row(s3_row)
+      .s3_row(s3_row),
+      .s3_row_first(s3_row_first)
   );
 
   // select 3 and the DFI outputs

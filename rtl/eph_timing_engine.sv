@@ -37,6 +37,9 @@ module eph_timing_engine
     input logic row_valid,
     input eph_cmd_e row_cmd,
     input logic [BankBits-1:0] row_bank,
+    // the row command is the urgent owner's and is placed ahead of the column command
+    input logic row_first,
+
     // a changed set is taken in and nothing is placed
     output logic retiming,
     output logic col_ok,
@@ -336,6 +339,7 @@ module eph_timing_engine
       .col_valid(col_offer),
       .col_legal(col_legal),
       .row_valid(row_offer),
+      .row_first(row_first),
       .row_two_clock(row_two_clock),
       .row_meets_col(row_meets_col),
       .row_legal(row_legal),
@@ -920,6 +924,22 @@ module eph_timing_engine
 
   eph_timing_row_apart_from_col :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) row_ok && col_ok |-> !row_meets_col);
+
+  // the urgent owner's row command takes its earliest legal slot
+  slots_t owner_free;
+  logic [1:0] owner_slot;
+  always_comb begin
+    owner_free = row_legal;
+    if (block_first) owner_free[0] = 1'b0;
+    owner_slot = '0;
+    for (int slot = DfiPhases - 1; slot >= 0; slot--) begin
+      if (owner_free[slot]) owner_slot = 2'(slot);
+    end
+  end
+
+  eph_timing_row_first_earliest :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      row_first && row_offer && owner_free != '0 |-> row_ok && row_slot == owner_slot);
 
   // readiness reported for slot 3 of the last cycle the look-ahead covers
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_look

@@ -11,6 +11,7 @@ module eph_timing_formal
     input logic col_write,
     input logic [BankBits-1:0] col_bank,
     input logic row_valid,
+    input logic row_first,
     input logic [3:0] row_code,
     input logic [BankBits-1:0] row_bank
 );
@@ -198,6 +199,7 @@ module eph_timing_formal
       .row_valid(row_valid),
       .row_cmd(row_cmd),
       .row_bank(row_bank),
+      .row_first(row_first),
       .retiming(),
       .col_ok(col_ok),
       .col_slot(col_slot),

@@ -1835,6 +1835,7 @@ module tb_eph_scheduler;
   `include "tb_scrub.svh"
   `include "tb_bounds.svh"
   `include "tb_urgent_pick.svh"
+  `include "tb_select3.svh"
 
   initial begin
     timing = EphTimingDdr5_4800;
@@ -1930,6 +1931,8 @@ module tb_eph_scheduler;
     test_batch_trcd_wait();
     test_batch_spacing_wait();
     test_urgent_spacing_wait();
+    test_hold_gaps();
+    test_owner_row_first(5);
     if (CFG.ecc != 0) test_scrub();
 
     if (violations != 0) $fatal(1, "%0d violations", violations);

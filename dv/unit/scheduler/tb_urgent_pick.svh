@@ -74,8 +74,10 @@
     urgent_order_case(0, 1, 24);
   endtask
 
-  // select 2 passes no column choice that select 3 then finds without a legal slot
+  // Select 2 passes no column choice that select 3 then finds without a legal slot, except one
+  // whose slots the urgent owner's row command takes first.
   always @(negedge clk) begin
-    if (rst_n && dut.engine_col_valid && !dut.u_timing_engine.retiming && !dut.col_ok)
+    if (rst_n && dut.engine_col_valid && !dut.u_timing_engine.retiming && !dut.col_ok &&
+        !(owner_row_offered() && dut.row_ok))
       violation($sformatf("column choice of bank %0d not placed", dut.engine_col_bank));
   end

@@ -36,6 +36,7 @@ module tb_eph_timing;
   logic row_valid = 1'b0;
   eph_cmd_e row_cmd = CmdNop;
   logic [BankBits-1:0] row_bank = '0;
+  logic row_first = 1'b0;
 
   logic [Engines-1:0][MaxRanks-1:0] pde_look;
   logic [Engines-1:0][MaxRanks-1:0] sre_look;
@@ -84,6 +85,7 @@ module tb_eph_timing;
         .row_valid(row_valid),
         .row_cmd(row_cmd),
         .row_bank(row_bank),
+        .row_first(row_first),
         .retiming(),
         .col_ok(col_ok[engine]),
         .col_slot(col_slot[engine]),
@@ -337,6 +339,226 @@ module tb_eph_timing;
     row_valid = 1'b0;
     row_cmd   = CmdNop;
     idle(IdleCycles);
+  endtask
+
+  // Reference placement of one cycle. The first command takes its earliest usable slot and the
+  // second the earliest one whose clocks miss the first command's clocks. The column command and
+  // a two-clock row command hold two clocks each.
+  typedef struct {
+    logic col_ok;
+    int col_slot;
+    logic row_ok;
+    int row_slot;
+    logic block_next;
+  } placement_t;
+
+  function automatic logic overlap(input int first, input int first_clocks, input int second,
+                                   input int second_clocks);
+    return first < second + second_clocks && second < first + first_clocks;
+  endfunction
+
+  function automatic placement_t reference_place(
+      input logic block_first, input logic col_offered, input logic [DfiPhases-1:0] col_legal,
+      input logic row_offered, input logic first_row, input logic row_two_clock,
+      input logic row_meets_col, input logic [DfiPhases-1:0] row_legal);
+    placement_t result;
+    int row_clocks;
+    logic [DfiPhases-1:0] usable_col;
+    logic [DfiPhases-1:0] usable_row;
+    row_clocks = row_two_clock ? 2 : 1;
+    usable_col = col_legal & ~{{(DfiPhases - 1) {1'b0}}, block_first};
+    usable_row = row_legal & ~{{(DfiPhases - 1) {1'b0}}, block_first};
+    result = '{1'b0, 0, 1'b0, 0, 1'b0};
+    if (first_row) begin
+      for (int slot = 0; slot < DfiPhases && row_offered && !result.row_ok; slot++) begin
+        if (usable_row[slot]) result = '{1'b0, 0, 1'b1, slot, 1'b0};
+      end
+      for (int slot = 0; slot < DfiPhases && col_offered && !result.col_ok; slot++) begin
+        if (usable_col[slot] && !(result.row_ok && (row_meets_col ||
+                                                    overlap(slot, 2, result.row_slot, row_clocks))))
+        begin
+          result.col_ok   = 1'b1;
+          result.col_slot = slot;
+        end
+      end
+    end else begin
+      for (int slot = 0; slot < DfiPhases && col_offered && !result.col_ok; slot++) begin
+        if (usable_col[slot]) result = '{1'b1, slot, 1'b0, 0, 1'b0};
+      end
+      for (int slot = 0; slot < DfiPhases && row_offered && !row_meets_col && !result.row_ok;
+           slot++) begin
+        if (usable_row[slot] && !(result.col_ok && overlap(slot, row_clocks, result.col_slot, 2)))
+        begin
+          result.row_ok   = 1'b1;
+          result.row_slot = slot;
+        end
+      end
+    end
+    result.block_next = (result.col_ok && result.col_slot == DfiPhases - 1) ||
+        (result.row_ok && row_two_clock && result.row_slot == DfiPhases - 1);
+    return result;
+  endfunction
+
+  // slot placement on its own, every input against the reference
+  logic sweep_block_first;
+  logic sweep_col_valid;
+  logic [DfiPhases-1:0] sweep_col_legal;
+  logic sweep_row_valid;
+  logic sweep_row_first;
+  logic sweep_row_two_clock;
+  logic sweep_row_meets_col;
+  logic [DfiPhases-1:0] sweep_row_legal;
+  logic sweep_col_ok;
+  logic [1:0] sweep_col_slot;
+  logic sweep_row_ok;
+  logic [1:0] sweep_row_slot;
+  logic sweep_block_next;
+
+  eph_slot_place u_sweep (
+      .block_first(sweep_block_first),
+      .col_valid(sweep_col_valid),
+      .col_legal(sweep_col_legal),
+      .row_valid(sweep_row_valid),
+      .row_first(sweep_row_first),
+      .row_two_clock(sweep_row_two_clock),
+      .row_meets_col(sweep_row_meets_col),
+      .row_legal(sweep_row_legal),
+      .col_ok(sweep_col_ok),
+      .col_slot(sweep_col_slot),
+      .row_ok(sweep_row_ok),
+      .row_slot(sweep_row_slot),
+      .block_next(sweep_block_next)
+  );
+
+  task automatic sweep_placement();
+    localparam int Inputs = 6 + 2 * DfiPhases;
+    for (int code = 0; code < 2 ** Inputs; code++) begin
+      placement_t want;
+      {sweep_block_first, sweep_col_valid, sweep_row_valid, sweep_row_first, sweep_row_two_clock,
+       sweep_row_meets_col, sweep_col_legal, sweep_row_legal} = Inputs'(code);
+      #1;
+      want = reference_place(sweep_block_first, sweep_col_valid, sweep_col_legal, sweep_row_valid,
+                             sweep_row_first, sweep_row_two_clock, sweep_row_meets_col,
+                             sweep_row_legal);
+      if (sweep_col_ok != want.col_ok || (want.col_ok && sweep_col_slot != 2'(want.col_slot)) ||
+          sweep_row_ok != want.row_ok || (want.row_ok && sweep_row_slot != 2'(want.row_slot)) ||
+          sweep_block_next != want.block_next) begin
+        $fatal(1, "slot placement, inputs %h: column %0b in %0d, row %0b in %0d, next %0b",
+               code, sweep_col_ok, sweep_col_slot, sweep_row_ok, sweep_row_slot,
+               sweep_block_next);
+      end
+      checks++;
+    end
+  endtask
+
+  // the slots of the cycle from first_clock on that are at or after a command's first legal clock
+  function automatic logic [DfiPhases-1:0] legal_from(input longint first_clock,
+                                                      input longint legal_clock);
+    logic [DfiPhases-1:0] legal;
+    for (int slot = 0; slot < DfiPhases; slot++) legal[slot] = first_clock + longint'(slot) >= legal_clock;
+    return legal;
+  endfunction
+
+  // Offers a column and a row command in the cycle whose slot 0 is at offer_clock and checks the
+  // placement against the reference. With a next_bank of 0 or more, an ACT of that bank, legal in
+  // every slot, follows alone in the next cycle.
+  task automatic offer_both(input eph_cmd_e col_cmd, input int column_bank, input longint col_from,
+                            input eph_cmd_e cmd, input int bank, input longint row_from,
+                            input logic first_row, input longint offer_clock, input int next_bank,
+                            input string what);
+    placement_t want;
+    logic meets;
+    @(negedge clk);
+    while ((cycle + 1) * longint'(DfiPhases) < offer_clock) @(negedge clk);
+    if ((cycle + 1) * longint'(DfiPhases) != offer_clock) $fatal(1, "%s: offer cycle passed", what);
+    col_valid = 1'b1;
+    col_write = col_cmd == CmdWr;
+    col_bank  = BankBits'(column_bank);
+    row_valid = 1'b1;
+    row_cmd   = cmd;
+    row_bank  = BankBits'(bank);
+    row_first = first_row;
+    #1;
+    meets = column_bank == bank;
+    want = reference_place(1'b0, 1'b1, legal_from(offer_clock, col_from), 1'b1, first_row,
+                           eph_two_clock(cmd), meets, legal_from(offer_clock, row_from));
+    for (int engine = 0; engine < Engines; engine++) begin
+      if (col_ok[engine] != want.col_ok || (want.col_ok && col_slot[engine] != 2'(want.col_slot)) ||
+          row_ok[engine] != want.row_ok || (want.row_ok && row_slot[engine] != 2'(want.row_slot)))
+      begin
+        $fatal(1, "%s, row first %0b: %s %0b in %0d, %s %0b in %0d, expected %0b in %0d, %0b in %0d",
+               what, first_row, col_cmd.name(), col_ok[engine], col_slot[engine], cmd.name(),
+               row_ok[engine], row_slot[engine], want.col_ok, want.col_slot, want.row_ok,
+               want.row_slot);
+      end
+    end
+    checks++;
+
+    // slot 0 of the next cycle is left free after a two-clock command in slot 3
+    @(negedge clk);
+    col_valid = 1'b0;
+    row_first = 1'b0;
+    if (next_bank < 0) begin
+      row_valid = 1'b0;
+      row_cmd   = CmdNop;
+      idle(IdleCycles);
+      return;
+    end
+    row_cmd   = CmdAct;
+    row_bank  = BankBits'(next_bank);
+    #1;
+    want = reference_place(want.block_next, 1'b0, '0, 1'b1, 1'b0, 1'b1, 1'b0, '1);
+    if (row_ok[0] != want.row_ok || row_slot[0] != 2'(want.row_slot) || row_ok[1] != row_ok[0] ||
+        row_slot[1] != row_slot[0]) begin
+      $fatal(1, "%s, row first %0b: next ACT %0b in %0d, expected in %0d", what, first_row,
+             row_ok[0], row_slot[0], want.row_slot);
+    end
+    checks++;
+    @(negedge clk);
+    row_valid = 1'b0;
+    row_cmd   = CmdNop;
+    idle(IdleCycles);
+  endtask
+
+  // The urgent owner's row command beside another request's column command, in both orders.
+  // Bank 9 holds the column command, and each case sets the spacings that give the slots named.
+  task automatic owner_first();
+    eph_timing_t t;
+    longint clock;
+    longint lead;
+    for (int order = 0; order < 2; order++) begin
+      logic first_row;
+      first_row = order == 1;
+
+      // ACT legal from slot 2, WR from slot 3
+      t = build_set();
+      t.trrd_s = 8'd38;
+      take_set(t);
+      idle(IdleCycles);
+      place(CmdAct, 9, FirstSlot, "owner ACT case: lead ACT", clock);
+      offer_both(CmdWr, 9, clock + trcd, CmdAct, 5, clock + trrd_s, first_row, clock + 36, -1,
+                 "owner ACT from slot 2, WR from slot 3");
+
+      // PRE legal in slots 2 and 3, WR from slot 2
+      t = build_set();
+      t.trcd = 8'd38;
+      t.tras = 8'd46;
+      take_set(t);
+      idle(IdleCycles);
+      place(CmdAct, 5, FirstSlot, "owner PRE case: ACT of the PRE's bank", lead);
+      place(CmdAct, 9, lead + trrd_s, "owner PRE case: ACT of the WR's bank", clock);
+      offer_both(CmdWr, 9, clock + trcd, CmdPre, 5, lead + tras, first_row, lead + 44, 2,
+                 "owner PRE from slot 2, WR from slot 2");
+
+      // a PRE of the column command's bank, not legal yet, then legal
+      take_set(build_set());
+      idle(IdleCycles);
+      place(CmdAct, 9, FirstSlot, "meeting PRE case: ACT", clock);
+      offer_both(CmdRd, 9, clock + trcd, CmdPre, 9, clock + tras, first_row,
+                 clock + trcd - trcd % longint'(DfiPhases), 2, "PRE before tRAS beside a RD of its bank");
+      offer_both(CmdWr, 9, clock + trcd, CmdPre, 9, clock + tras, first_row,
+                 (cycle + 2) * longint'(DfiPhases), 2, "PRE beside a WR of its bank");
+    end
   endtask
 
   task automatic run_set(input eph_timing_t t, input string name, input int rank);
@@ -820,6 +1042,8 @@ module tb_eph_timing;
     reload_same(0);
     reload_twice(0);
     reload_after_lead(0);
+    sweep_placement();
+    owner_first();
 
     if (MaxRanks > 1) run_ranks();
 
