@@ -955,8 +955,10 @@ so the look-ahead still equals the depth.
        exact timers and the bank state, so a pick made from stale readiness
        becomes a bubble and its request stays queued. The column command is
        placed first and the row command in the earliest legal slot whose
-       clocks stay clear of it. A row command that meets the same cycle's
-       column command in one of its banks becomes a bubble. The two
+       clocks stay clear of it, except that the urgent owner's PRE or ACT is
+       placed first when the owner changed after select 2 (below). A row
+       command that meets the same cycle's column command in one of its
+       banks becomes a bubble. The two
        commands and the NOP after each two-clock command are then placed and
        registered onto the DFI outputs.
 
@@ -1021,7 +1023,17 @@ column slot for each row command of the owner. The owner's row pick is known
 from a per-entry owner mask, registered from the owner's entry and queue,
 that select 2 reduces with the row pick's fields. A row pick so marked may
 still give way to a refresh or power command, and the column command is then
-dropped needlessly, which costs a slot and nothing else. The exact check in
+dropped needlessly, which costs a slot and nothing else.
+
+The owner can change between select 2 and select 3, when the old owner's
+column command issues, and a request that was not the owner in select 2 may
+be the owner in select 3 with a column command beside it. Select 2
+therefore registers the row pick's entry, select 3 compares it with the owner
+of its own cycle, and the engine places a matching PRE or ACT first and the
+column command in the earliest legal slot whose two clocks stay clear of it,
+or not at all. The engine computes both orders side by side and the match
+selects one. Only at such a change of owner can a column command lose its
+turn to the owner's row command, and select 1 then masks it for two cycles. The exact check in
 select 3 catches what is left, such as a PRE that meets the column command of
 its cycle or a row that closed in between.
 

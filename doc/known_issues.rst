@@ -430,7 +430,11 @@ Weaknesses found
        2,983 cycles at an interval of 1 on the unmended RTL, and the REFsb
        of capture's index can be expected to come from Forced, which the
        loss budget does not cover (not measured). No bound is claimed for
-       such settings, and UPDATE accepts them.
+       such settings, and UPDATE accepts them. At intervals 1 to 3 under
+       update_interval_one, _two and _three the scheduler issues one pick in
+       each free cycle between updates, capture reaches Done, and records are
+       lost (55 to 522 on main's RTL before the change; the tests check the
+       stored order and the loss account instead of a loss-free image).
    * - controller update acknowledged late
      - A controller update started just below the limit holds the bus
        until ``dfi_ctrlupd_ack``. The refresh bound assumes the ack within
@@ -486,12 +490,12 @@ Weaknesses found
        issue, as the mode rules require. A quiet bus while a ready hit of
        the other queue waits behind such an owner is therefore not caught
        by that assertion.
-   * - urgent owner's row command beside a column command
-     - Select 3 places the column command of a cycle first. An urgent
-       owner's PRE whose only legal slots are 2 and 3, or a two-clock ACT
-       whose only legal slots are 1 to 3, can lose them to the column
-       command of the same cycle, and a younger request's row command can
-       then go first, with the owner retried four cycles later.
+   * - column command beside a new owner's row command
+     - When the urgent owner changes between select 2 and select 3, the new
+       owner's PRE or ACT is placed ahead of the column command passed beside
+       it, which can then find no slot. Select 1 masks that column command
+       for two cycles, so a younger column command of the mode can issue
+       first once for each such change of owner.
    * - device model's account after a later init table
      - The device model clears its refresh debt and restarts its interval at
        the end of every init table, while the block keeps its account

@@ -574,7 +574,27 @@ listed in the known issues.
        some reads wait ``age_cap`` cycles or more. The load is beyond the
        bus, so records are lost: the stored records other than markers keep
        the model's merge order, and the record count equals the records
-       offered less LOSS_TOTAL plus the markers. It runs on both builds
+       offered less LOSS_TOTAL plus the markers. The urgent owner's PRE and
+       ACT are checked in every top-level test by ``eph_owner_watch``
+       (below). It runs on both builds
+     - none
+   * - update_interval_one, update_interval_two, update_interval_three
+     - ``refresh_limit`` 2 and ``ctrlupd_interval`` 1, 2 or 3, buffer base
+       0x3000000 and 16,384 bursts, pre_count 0 and post_count 3,000, eight
+       streams at about 4% each, and for 9,000 cycles a 2-beat read every 30
+       cycles with a full-line write in one of three of those slots. Once
+       every host request is answered the streams stop, and DISARM must reach
+       Done within a bound that the test computes from the work left. Every
+       read returns the latest write, the refresh debt counted from the DFI
+       stays within the limit, and the stored records keep the merge order
+       with a loss account that matches LOSS_TOTAL. They run on both builds
+     - none
+   * - phy_update_gaps
+     - the PHY raises ``dfi_phyupd_req`` again 1, 2 or 3 cycles after the
+       ack drops, in three captures under stream and host load: every ack
+       within ``phyupd_limit``, no command or data enable while the ack is
+       high, every read's data, no loss and the model's image, and Done
+       after DISARM within a bound. It runs on both builds
      - none
    * - update_every_cycle_refresh
      - ``refresh_limit`` 2 and ``ctrlupd_interval`` 1, for 20,000 cycles of
@@ -2020,6 +2040,17 @@ and in the four-state simulator (``make test-4state``).
    * - an all-zero or all-one beat is flagged uncorrectable
      - ecc, unbounded
      - ``eph_ecc_stuck_flagged``
+
+``dv/tb/eph_owner_watch.sv`` is bound into ``eph_scheduler`` in every
+top-level test on both builds. When select 3 holds a PRE or ACT of the urgent
+owner's queue in the owner's bank, the engine takes the offer outside a
+re-timing, and a legal slot is left that the previous cycle's second clock
+does not block, the command must be placed, or the watch raises an error
+naming the cycle, bank and command. It reads no signal that the select 3
+mark added, so it also runs against the RTL before that mark. The scheduler
+unit testbench makes the same check in every case, and the timing engine's
+``eph_timing_row_first_earliest`` checks that a marked row command takes its
+earliest legal slot.
 
 The ECC properties are one module, ``eph_ecc_props``, used by the proof and
 by the ECC unit testbench, where they run on random codewords. They are not
