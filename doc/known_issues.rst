@@ -510,8 +510,9 @@ Weaknesses found
        tCCD_L_WR.
    * - urgent owner at the top level
      - The urgent owner rule is checked at the top level only by the
-       scheduler's assertion, because the testbench cannot see the owner
-       from the DFI, so a gate-level run does not check it.
+       scheduler's assertion and by ``eph_owner_watch``, which reads the
+       scheduler's signals, because the testbench cannot see the owner from
+       the DFI, so a gate-level run does not check it.
    * - tPPD at the top level
      - precharge_spacing found one pair of precharges one clock apart on
        seed 1 of the unmended RTL, so a change in the pick rhythm could hide

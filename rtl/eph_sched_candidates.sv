@@ -133,7 +133,8 @@ module eph_sched_candidates
     output logic [WqDepth-1:0] wq_timed_hit,
     output logic [RqDepth-1:0] rq_timed_hit,
     output logic batch_row_wait,
-    output logic [EntryBits-1:0] owner_entry
+    output logic [EntryBits-1:0] owner_entry,
+    output logic [BankBits-1:0] owner_bank
 );
 
   // the scrub read is the last entry on the ECC build, never urgent and never waiting for
@@ -161,7 +162,6 @@ module eph_sched_candidates
   logic [BankBits-1:0] read_oldest_bank;
   logic [RowBits-1:0] read_oldest_row;
   logic [RowBits-1:0] owner_row;
-  logic [BankBits-1:0] owner_bank;
   logic [NumBanks-1:0] urgent_bank;
   logic owner_open;
 

@@ -19,6 +19,7 @@ module eph_sched_pick
     input logic owner_valid,
     input logic owner_read,
     input logic [EntryBits-1:0] owner_entry,
+    input logic [BankBits-1:0] owner_bank,
 
     // ready stage registers
     input logic [WqDepth-1:0] wq_col,
@@ -162,9 +163,6 @@ module eph_sched_pick
   logic [RqDepth-1:0] rq_owner;
   logic wq_row_owner;
   logic rq_row_owner;
-  logic [EntryBits-1:0] wq_row_entry;
-  logic [EntryBits-1:0] rq_row_entry;
-  logic [EntryBits-1:0] s3_row_entry;
   eph_col_pick_t col_choice;
   eph_row_pick_t row_choice;
   logic owner_row;
@@ -206,8 +204,7 @@ module eph_sched_pick
       .col_next(wq_col_next),
       .owner(wq_owner),
       .row_next(wq_row_next),
-      .row_owner(wq_row_owner),
-      .row_entry(wq_row_entry)
+      .row_owner(wq_row_owner)
   );
 
   eph_sched_queue_pick #(
@@ -233,8 +230,7 @@ module eph_sched_pick
       .col_next(rq_col_next),
       .owner(rq_owner),
       .row_next(rq_row_next),
-      .row_owner(rq_row_owner),
-      .row_entry(rq_row_entry)
+      .row_owner(rq_row_owner)
   );
 
   // the refresh candidate shows a REFsb from the cycle after its index closes until it is placed
@@ -460,19 +456,18 @@ module eph_sched_pick
     if (!rst_n) begin
       s3_col <= '0;
       s3_row <= '0;
-      s3_row_entry <= '0;
     end else begin
       s3_col <= col_choice;
       s3_row <= row_choice;
-      s3_row_entry <= row_choice.write ? wq_row_entry : rq_row_entry;
     end
   end
 
-  // A request that became the urgent owner after its PRE or ACT passed select 2 had a column
-  // command passed beside it, so select 3 places the owner's row command first. It matches the
-  // owner of its own cycle for that reason.
+  // A PRE or ACT that passed select 2 before its request became the urgent owner, or that another
+  // request of the owner's queue makes in the owner's bank, had a column command passed beside it.
+  // Select 3 places a row command of the owner's queue in the owner's bank first, matched against
+  // the owner of its own cycle.
   assign s3_row_first = s3_row.src == SrcQueue && owner_valid && s3_row.write == !owner_read &&
-      s3_row_entry == owner_entry;
+      s3_row.bank == owner_bank;
 
   // in-flight masks for the next select 1
   always_ff @(posedge clk or negedge rst_n) begin

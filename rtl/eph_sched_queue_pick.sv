@@ -37,8 +37,7 @@ module eph_sched_queue_pick
     // select 2
     output eph_col_pick_t col_next,
     output eph_row_pick_t row_next,
-    output logic row_owner,
-    output logic [EntryBits-1:0] row_entry
+    output logic row_owner
 );
 
   logic [Depth-1:0] col_mask;
@@ -102,7 +101,6 @@ module eph_sched_queue_pick
     col_addr  = '0;
     row_addr  = '0;
     col_entry = '0;
-    row_entry = '0;
     row_act   = 1'b0;
     for (int entry = 0; entry < Depth; entry++) begin
       if (col_pick[entry]) begin
@@ -111,7 +109,6 @@ module eph_sched_queue_pick
       end
       if (row_pick[entry]) begin
         row_addr |= addr[entry];
-        row_entry |= EntryBits'(entry);
         row_act |= act[entry];
       end
     end

@@ -211,6 +211,7 @@ module eph_scheduler
   logic [RqDepth-1:0] rq_timed_hit;
   logic batch_row_wait;
   logic [EntryBits-1:0] owner_entry;
+  logic [BankBits-1:0] owner_bank;
 
   eph_sched_candidates #(
       .CFG(CFG)
@@ -310,7 +311,8 @@ module eph_scheduler
       .wq_timed_hit(wq_timed_hit),
       .rq_timed_hit(rq_timed_hit),
       .batch_row_wait(batch_row_wait),
-      .owner_entry(owner_entry)
+      .owner_entry(owner_entry),
+      .owner_bank(owner_bank)
   );
 
   // the scrub read is not a waiting read for refresh or the fill
@@ -411,6 +413,7 @@ module eph_scheduler
       .owner_valid(owner_valid),
       .owner_read(owner_read),
       .owner_entry(owner_entry),
+      .owner_bank(owner_bank),
       .wq_col(r_wq_col),
       .wq_col_class(r_wq_col_class),
       .wq_row(r_wq_row),
