@@ -1027,13 +1027,14 @@ dropped needlessly, which costs a slot and nothing else.
 
 The owner can change between select 2 and select 3, when the old owner's
 column command issues, and a request that was not the owner in select 2 may
-be the owner in select 3 with a column command beside it. Select 2
-therefore registers the row pick's entry, select 3 compares it with the owner
-of its own cycle, and the engine places a matching PRE or ACT first and the
-column command in the earliest legal slot whose two clocks stay clear of it,
-or not at all. The engine computes both orders side by side and the match
-selects one. Only at such a change of owner can a column command lose its
-turn to the owner's row command, and select 1 then masks it for two cycles. The exact check in
+be the owner in select 3 with a column command beside it. Another request of
+the owner's queue can also make a row command in the owner's bank. Select 3
+therefore marks a PRE or ACT of the owner's queue in the owner's bank, as the
+candidate stage registers them for its own cycle, and the engine places a
+marked row command first and the column command in the earliest legal slot
+whose two clocks stay clear of it, or not at all. The engine computes both orders side by side and the match
+selects one. Only in these cases can a column command lose its turn to the
+owner's row command, and select 1 then masks it for two cycles. The exact check in
 select 3 catches what is left, such as a PRE that meets the column command of
 its cycle or a row that closed in between.
 

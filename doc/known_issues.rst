@@ -432,9 +432,9 @@ Weaknesses found
        loss budget does not cover (not measured). No bound is claimed for
        such settings, and UPDATE accepts them. At intervals 1 to 3 under
        update_interval_one, _two and _three the scheduler issues one pick in
-       each free cycle between updates, capture reaches Done, and records are
-       lost (55 to 522 on main's RTL before the change; the tests check the
-       stored order and the loss account instead of a loss-free image).
+       each free cycle between updates, capture reaches Done, and records
+       can be lost, so the tests check the stored order and the loss account
+       instead of a loss-free image.
    * - controller update acknowledged late
      - A controller update started just below the limit holds the bus
        until ``dfi_ctrlupd_ack``. The refresh bound assumes the ack within
@@ -491,11 +491,12 @@ Weaknesses found
        the other queue waits behind such an owner is therefore not caught
        by that assertion.
    * - column command beside a new owner's row command
-     - When the urgent owner changes between select 2 and select 3, the new
-       owner's PRE or ACT is placed ahead of the column command passed beside
-       it, which can then find no slot. Select 1 masks that column command
+     - When the urgent owner changes between select 2 and select 3, or
+       another request of the owner's queue makes a PRE or ACT in the owner's
+       bank, that row command is placed ahead of the column command passed
+       beside it, which can then find no slot. Select 1 masks that column command
        for two cycles, so a younger column command of the mode can issue
-       first once for each such change of owner.
+       first once in each such case.
    * - device model's account after a later init table
      - The device model clears its refresh debt and restarts its interval at
        the end of every init table, while the block keeps its account
