@@ -408,7 +408,7 @@ Weaknesses found
        its 1,038 lines are assertions, since the derived spacings, flush
        loads and the re-time count moved to ``eph_timing_spacings``.
        ``eph_dmc`` has 1,029 lines of instances and wiring, and ``eph_scheduler``
-       (611) and ``eph_sched_candidates`` (613) are just above 600. The
+       (621) and ``eph_sched_candidates`` (613) are just above 600. The
        register unit, the read data path, the write queue and the
        scheduler's candidates unit were split, and every other file is under
        600 lines.
