@@ -216,12 +216,9 @@ module eph_sched_issue
         dfi_row_index == dfi_col.bank[BankBits-1:BankGroupBits]));
 
   // from the second cycle of a hold nothing is placed
-  logic hold_before;
-  always @(posedge clk) hold_before <= rst_n && hold;
-
   eph_sched_hold_stops_issue :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      hold && hold_before |-> !col_ok && !row_ok);
+      hold && $past(hold) |-> !col_ok && !row_ok);
 
   // what select 2 passed is offered to the engine unless the bank state makes it a bubble
   eph_sched_offer_col :
