@@ -596,6 +596,23 @@ listed in the known issues.
        high, every read's data, no loss and the model's image, and Done
        after DISARM within a bound. It runs on both builds
      - none
+   * - row_class_counts
+     - capture from eight streams at 40 records per 1,024 cycles each, with
+       300 host reads of 1 to 4 beats to other rows, one every 8 to 40
+       cycles; after DISARM the trace is read back. With the bus quiet,
+       ROW_HITS must equal the RD and WR commands in the device log since
+       reset that follow an earlier column command on their bank since its
+       last ACT, ROW_MISSES plus ROW_CONFLICTS the other RD and WR commands,
+       and ROW_CONFLICTS at most those of them whose bank was last closed by
+       a PRE of its own (a refresh's PRE looks the same on the bus, so the
+       split between misses and conflicts is bounded, not exact). Also no
+       loss and the model's image. It runs on both builds
+     - none
+   * - counter_clear
+     - eight host reads with hits and a conflict: HOST_READS, LAT_MAX and
+       LAT_SUM, the row counters checked against the device log as in
+       row_class_counts, and every counter at zero after COUNTER_CLEAR
+     - none
    * - update_every_cycle_refresh
      - ``refresh_limit`` 2 and ``ctrlupd_interval`` 1, for 20,000 cycles of
        capture at 0.3 record a cycle with a host request every 30 cycles

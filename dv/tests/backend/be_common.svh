@@ -108,6 +108,81 @@
     return n;
   endfunction
 
+  // The column commands of the device log from from_t to to_t, classed by the rule behind ROW_HITS,
+  // ROW_MISSES and ROW_CONFLICTS: the first RD or WR to a bank after an ACT there is the one whose
+  // request needed the ACT, and every later one needed neither PRE nor ACT. The bank state is followed
+  // from the first entry of the log, so the log must reach back to reset. A first column command whose
+  // bank was last closed by a PRE of its own may be a conflict or a miss, because a refresh's PRE
+  // looks the same on the bus; one whose bank was last closed by PREab or REFab, or never opened, is
+  // a miss.
+  typedef struct {
+    int columns;
+    int hits;
+    int firsts;
+    int after_pre;
+    int after_all;
+  } row_class_t;
+
+  function automatic row_class_t row_classes(input longint from_t, input longint to_t);
+    row_class_t r = '{default: 0};
+    bit first_pending[int];
+    bit closed_by_pre[int];
+    bit act_after_pre[int];
+    if (u_phy.u_device.log.size() >= u_phy.u_device.log_limit)
+      tb_error($sformatf("device log cut at %0d entries, row classes unknown", u_phy.u_device.log_limit));
+    foreach (u_phy.u_device.log[i]) begin
+      cmd_log_t entry = u_phy.u_device.log[i];
+      int key = entry.bg * BanksPerGroup + entry.bank;
+      if (entry.t > to_t) break;
+      unique case (entry.cmd)
+        CmdAct: begin
+          first_pending[key] = 1'b1;
+          act_after_pre[key] = closed_by_pre.exists(key) && closed_by_pre[key];
+        end
+        CmdPre: closed_by_pre[key] = 1'b1;
+        CmdPreab, CmdRefab: foreach (closed_by_pre[k]) closed_by_pre[k] = 1'b0;
+        CmdRd, CmdWr: begin
+          if (entry.t >= from_t) begin
+            r.columns++;
+            if (first_pending.exists(key) && first_pending[key]) begin
+              r.firsts++;
+              if (act_after_pre[key]) r.after_pre++;
+              else r.after_all++;
+            end else begin
+              r.hits++;
+            end
+          end
+          first_pending[key] = 1'b0;
+        end
+        default: ;
+      endcase
+    end
+    return r;
+  endfunction
+
+  // ROW_HITS, ROW_MISSES and ROW_CONFLICTS against the classes of the column commands in the device log
+  // since reset, read with the bus quiet
+  task automatic expect_row_classes(input string what);
+    row_class_t r = row_classes(0, 4 * cycle);
+    logic [31:0] hits;
+    logic [31:0] misses;
+    logic [31:0] conflicts;
+    u_apb.read_ok(RegRowHits, hits);
+    u_apb.read_ok(RegRowMisses, misses);
+    u_apb.read_ok(RegRowConflicts, conflicts);
+    $display("%s: ROW_HITS %0d, ROW_MISSES %0d, ROW_CONFLICTS %0d; log: %0d column commands, %0d hits, %0d first after an ACT (%0d after a PRE of the bank)",
+             what, hits, misses, conflicts, r.columns, r.hits, r.firsts, r.after_pre);
+    tb_check(longint'(hits) == longint'(r.hits),
+             $sformatf("%s: ROW_HITS %0d, the log has %0d column commands after an earlier one on the bank's row", what,
+                       hits, r.hits));
+    tb_check(longint'(misses) + longint'(conflicts) == longint'(r.firsts),
+             $sformatf("%s: ROW_MISSES %0d + ROW_CONFLICTS %0d, the log has %0d first column commands after an ACT",
+                       what, misses, conflicts, r.firsts));
+    tb_check(longint'(conflicts) <= longint'(r.after_pre),
+             $sformatf("%s: ROW_CONFLICTS %0d, only %0d first column commands follow a PRE of their bank", what,
+                       conflicts, r.after_pre));
+  endtask
+
   function automatic void print_log(input longint from_t, input int max_lines = 40);
     int shown = 0;
     foreach (u_phy.u_device.log[i]) begin

@@ -45,6 +45,7 @@
              $sformatf("ROW_HITS %0d, ROW_MISSES %0d, ROW_CONFLICTS %0d against %0d column commands", hits, misses,
                        conflicts, columns));
     tb_check(hits > 0 && conflicts > 0, "reads gave no row hit or no row conflict");
+    expect_row_classes("counter_clear");
 
     // nothing runs after the clear, so every counter must stay at zero
     u_apb.write_ok(RegCounterClear, 32'h1);
