@@ -1245,13 +1245,14 @@ reset.
      - records dropped on overflow by stream ``n``
    * - 0x160
      - ROW_HITS
-     - column commands whose request needed no PRE or ACT
+     - column commands that follow another on their bank since its last ACT
    * - 0x164
      - ROW_MISSES
-     - column commands whose request needed an ACT but no PRE
+     - first column commands on their bank after an ACT, other than conflicts
    * - 0x168
      - ROW_CONFLICTS
-     - column commands whose request needed a PRE
+     - first column commands on their bank after an ACT, where the bank was
+       closed by a request's PRE
    * - 0x16C
      - HOST_READS
      - AXI read bursts answered OKAY
@@ -1308,6 +1309,16 @@ reset.
 Read latency is counted for every read burst answered OKAY, in cycles from
 its AR handshake to the handshake of its first R beat. ROW_HITS, ROW_MISSES and
 ROW_CONFLICTS add up to the number of RD and WR commands issued for requests.
+They class each RD and WR by its bank's history, not by its request. The
+first column command on a bank after an ACT is a miss or a conflict, whether
+the ACT was issued for a request or played from the init table, and every
+later one up to the next ACT is a hit. It is a conflict if the scheduler's
+last PRE, PREab or REFab to the bank before that ACT was a PRE issued for a
+request, and a miss if it was a refresh's PRE, a PREab or a REFab, or if the
+scheduler had not closed the bank since reset. The init table's PRE, PREab
+and REFab are not counted as closes. So the RD and WR of a read-modify-write
+count as a miss or conflict and a hit, and the first request to a row that
+an init table left open counts as a miss.
 COUNTER_CLEAR also clears ORDER_STREAMS. REF_MAX_POSTPONE is cleared only by
 reset.
 

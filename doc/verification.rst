@@ -422,7 +422,10 @@ listed in the known issues.
      - ack on the limit, ack one cycle late
    * - init_open_bank
      - an init table that ends with a bank open and a REFab, followed at
-       once by host traffic
+       once by host traffic, and after each of the three tables the row
+       counters checked against the device log as in row_class_counts, so
+       the first column command on the bank that a table left open must
+       count as a miss
      - bank event FIFO full, flush
    * - run_init_during_update
      - RUN_INIT refused during an update, a PHY update during a table, a
@@ -603,10 +606,11 @@ listed in the known issues.
        ROW_HITS must equal the RD and WR commands in the device log since
        reset that follow an earlier column command on their bank since its
        last ACT, ROW_MISSES plus ROW_CONFLICTS the other RD and WR commands,
-       and ROW_CONFLICTS at most those of them whose bank was last closed by
-       a PRE of its own (a refresh's PRE looks the same on the bus, so the
-       split between misses and conflicts is bounded, not exact). Also no
-       loss and the model's image. It runs on both builds
+       and ROW_CONFLICTS at most those of them whose bank the scheduler last
+       closed with a PRE (a refresh's PRE looks the same on the bus, so the
+       split between misses and conflicts is bounded, not exact). A column
+       command during the counter reads fails the check. Also no loss and
+       the model's image. It runs on both builds
      - none
    * - counter_clear
      - eight host reads with hits and a conflict: HOST_READS, LAT_MAX and

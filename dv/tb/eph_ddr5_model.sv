@@ -419,8 +419,11 @@ module eph_ddr5_model
     if (verbose) $display("%t ddr5: clock %0d %s bg%0d ba%0d 0x%05x", $time, t, cmd.name(), bg, bank, addr);
 
     // the block's own exit from a power state comes ahead of a table played from it
-    if (!initialized && t >= init_after && !((cmd == CmdPdx || cmd == CmdSrx) && !init_expects(cmd)))
+    entry.from_table = 1'b0;
+    if (!initialized && t >= init_after && !((cmd == CmdPdx || cmd == CmdSrx) && !init_expects(cmd))) begin
       check_init(t, cmd, bg, bank, addr);
+      entry.from_table = 1'b1;
+    end
 
     // power states
     if (entry_t != Never && t - entry_t < longint'(timing.tcpded))

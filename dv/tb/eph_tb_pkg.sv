@@ -23,6 +23,7 @@ package eph_tb_pkg;
     int row;
     int col;
     logic [DfiAddrWidth-1:0] addr;
+    bit from_table;
   } cmd_log_t;
 
   typedef struct {

@@ -108,13 +108,12 @@
     return n;
   endfunction
 
-  // The column commands of the device log from from_t to to_t, classed by the rule behind ROW_HITS,
-  // ROW_MISSES and ROW_CONFLICTS: the first RD or WR to a bank after an ACT there is the one whose
-  // request needed the ACT, and every later one needed neither PRE nor ACT. The bank state is followed
-  // from the first entry of the log, so the log must reach back to reset. A first column command whose
-  // bank was last closed by a PRE of its own may be a conflict or a miss, because a refresh's PRE
-  // looks the same on the bus; one whose bank was last closed by PREab or REFab, or never opened, is
-  // a miss.
+  // The column commands of the device log from from_t to to_t, classed as ROW_HITS, ROW_MISSES and
+  // ROW_CONFLICTS count them: the first RD or WR on a bank after an ACT, of a request or of the init
+  // table, is a miss or a conflict, and every later one a hit. The bank state is followed from the
+  // first entry of the log, so the log must reach back to reset. Only the scheduler's closes count. A
+  // first command whose bank the scheduler last closed with a PRE may be either, because a refresh's
+  // PRE looks the same on the bus; after its PREab or REFab, or with no close since reset, it is a miss.
   typedef struct {
     int columns;
     int hits;
@@ -139,8 +138,8 @@
           first_pending[key] = 1'b1;
           act_after_pre[key] = closed_by_pre.exists(key) && closed_by_pre[key];
         end
-        CmdPre: closed_by_pre[key] = 1'b1;
-        CmdPreab, CmdRefab: foreach (closed_by_pre[k]) closed_by_pre[k] = 1'b0;
+        CmdPre: if (!entry.from_table) closed_by_pre[key] = 1'b1;
+        CmdPreab, CmdRefab: if (!entry.from_table) foreach (closed_by_pre[k]) closed_by_pre[k] = 1'b0;
         CmdRd, CmdWr: begin
           if (entry.t >= from_t) begin
             r.columns++;
@@ -164,12 +163,19 @@
   // since reset, read with the bus quiet
   task automatic expect_row_classes(input string what);
     row_class_t r = row_classes(0, 4 * cycle);
+    row_class_t after;
     logic [31:0] hits;
     logic [31:0] misses;
     logic [31:0] conflicts;
     u_apb.read_ok(RegRowHits, hits);
     u_apb.read_ok(RegRowMisses, misses);
     u_apb.read_ok(RegRowConflicts, conflicts);
+    after = row_classes(0, 4 * cycle);
+    if (after.columns != r.columns) begin
+      tb_error($sformatf("%s: %0d column commands while the row counters were read", what,
+                         after.columns - r.columns));
+      return;
+    end
     $display("%s: ROW_HITS %0d, ROW_MISSES %0d, ROW_CONFLICTS %0d; log: %0d column commands, %0d hits, %0d first after an ACT (%0d after a PRE of the bank)",
              what, hits, misses, conflicts, r.columns, r.hits, r.firsts, r.after_pre);
     tb_check(longint'(hits) == longint'(r.hits),

@@ -808,6 +808,8 @@
     foreach (u_phy.u_device.log[i])
       if (first_t < 0 && u_phy.u_device.log[i].t >= table_end) first_t = u_phy.u_device.log[i].t;
     $display("init_open_bank: %s, first command %0d clocks after the table's last wait", what, first_t - table_end);
+    wait_quiet(50);
+    expect_row_classes($sformatf("init_open_bank, %s", what));
   endtask
 
   // write or refresh commands the device has seen
