@@ -531,6 +531,13 @@ Weaknesses found
        64, ``phyupd_limit`` 700) 28. Zero loss is stated for the reset
        values only, so these tests check the buffer image only when no
        record was lost.
+   * - split between row misses and conflicts
+     - The row counters' check takes ROW_HITS and the sum of ROW_MISSES and
+       ROW_CONFLICTS exactly from the device log, but ROW_CONFLICTS only as a
+       bound, because a refresh's PRE and a request's PRE look the same on
+       the bus. A fault that moves counts between misses and conflicts
+       within that bound passes. On seed 1 of row_class_counts (``make
+       test``) ROW_CONFLICTS read 299 against a bound of 362.
 
 Features not yet built
 ----------------------
