@@ -89,10 +89,10 @@ ends. The two top-level builds start first and compile their C++ on those slots,
 evaluation at -O1 and the test code at -O0. The mutant run, niced, starts once the front ends of
 both builds are done, and the unit testbenches, one at a time, once both are built. On a clean
 clone of this revision's final RTL and tests with an empty HOME, `.ci/run` passed in about 24
-minutes at eight jobs on an 8-core machine with 23 GB, beside two layouts of the scheduler: lint,
-elab, the nine formal tasks, the unit testbenches, both top-level lists (114 passing runs on the
-32-bit build and 98 on the ECC build, with the three tests listed as failing), coverage (98.6% of
-4,338 lines, 97.7% of 2,066 branches), and the mutant run of all 69 active rows (61 killed, 6 proved
+minutes at eight jobs on an 8-core machine with 23 GB: lint, elab, the nine formal tasks, the unit
+testbenches, both top-level lists (115 passing runs on the 32-bit build and 99 on the ECC build,
+with the three tests listed as failing), coverage (98.6% of 4,337 lines, 97.7% of 2,066 branches,
+296 of 296 cover point bins), and the mutant run of all 70 active rows (62 killed, 6 proved
 equivalent, 2 waived). The commits after that run change only documents.
 Other targets are `formal-deep` (the deeper proofs), `test-long` (zero_loss on seeds 2 to 10),
 `test-long-ecc` (ecc_zero_loss on seeds 2 to 10 and ecc_zero_loss_stored on the ECC build),
@@ -129,7 +129,7 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 | Synthesized netlists against the RTL | equal | every unit of both builds equal on the revision before the final scheduler change; on the final RTL only the routed scheduler was proved equal (`equiv-routed`), and `make equiv` was not run. `eph_dmc` with the pulse rule on gave no answer after three settings (listed) | `make equiv`, `make equiv ECC=1` |
 | Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | on the revision before the final scheduler change (not run on the final RTL): 32-bit, reset check and register_smoke, worked_example, full_capture pass; ECC build, reset check and register_smoke, full_capture, ecc_host_corrected, scrub_correct, fill_zero pass | `make gate`, `make gate ECC=1` |
 | Power-down and self-refresh exit, host read from AR to first data | 55 and 238 cycles (reset timing set) | 39 and 217 cycles (pd_entry_exit, sr_entry_exit) | `make test` |
-| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.6% of 4,326 lines and 97.7% of 2,051 branches over the 108 32-bit and 92 ECC passing runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
+| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.6% of 4,337 lines and 97.7% of 2,066 branches over the 115 32-bit and 99 ECC passing runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
 
 Other runs: `make formal` passes its nine tasks, with the merger's bounded proof (order, no loss or
 duplication, depth 13, 12 with flush), the timing engine's unbounded proof at two bank groups of two
