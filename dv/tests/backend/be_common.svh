@@ -108,48 +108,43 @@
     return n;
   endfunction
 
-  // The column commands of the device log from from_t to to_t, classed as ROW_HITS, ROW_MISSES and
-  // ROW_CONFLICTS count them: the first RD or WR on a bank after an ACT, of a request or of the init
-  // table, is a miss or a conflict, and every later one a hit. The bank state is followed from the
-  // first entry of the log, so the log must reach back to reset. Only the scheduler's closes count. A
-  // first command whose bank the scheduler last closed with a PRE may be either, because a refresh's
-  // PRE looks the same on the bus; after its PREab or REFab, or with no close since reset, it is a miss.
+  // The column commands of the device log, classed as ROW_HITS, ROW_MISSES and ROW_CONFLICTS count
+  // them: the first RD or WR on a bank after an ACT, of a request or of the init table, is a miss or a
+  // conflict, and every later one a hit. The bank state is followed from the first entry of the log,
+  // so the log must reach back to reset. Only the scheduler's closes count. A first command whose bank
+  // the scheduler last closed with a PRE may be either, because a refresh's PRE looks the same on the
+  // bus; after its PREab or REFab, or with no close since reset, it is a miss.
   typedef struct {
     int columns;
     int hits;
     int firsts;
     int after_pre;
-    int after_all;
   } row_class_t;
 
-  function automatic row_class_t row_classes(input longint from_t, input longint to_t);
+  function automatic row_class_t row_classes();
     row_class_t r = '{default: 0};
-    bit first_pending[int];
-    bit closed_by_pre[int];
-    bit act_after_pre[int];
+    bit first_pending[NumBanks] = '{default: 0};
+    bit closed_by_pre[NumBanks] = '{default: 0};
+    bit act_after_pre[NumBanks] = '{default: 0};
     if (u_phy.u_device.log.size() >= u_phy.u_device.log_limit)
       tb_error($sformatf("device log cut at %0d entries, row classes unknown", u_phy.u_device.log_limit));
     foreach (u_phy.u_device.log[i]) begin
       cmd_log_t entry = u_phy.u_device.log[i];
       int key = entry.bg * BanksPerGroup + entry.bank;
-      if (entry.t > to_t) break;
       unique case (entry.cmd)
         CmdAct: begin
           first_pending[key] = 1'b1;
-          act_after_pre[key] = closed_by_pre.exists(key) && closed_by_pre[key];
+          act_after_pre[key] = closed_by_pre[key];
         end
         CmdPre: if (!entry.from_table) closed_by_pre[key] = 1'b1;
-        CmdPreab, CmdRefab: if (!entry.from_table) foreach (closed_by_pre[k]) closed_by_pre[k] = 1'b0;
+        CmdPreab, CmdRefab: if (!entry.from_table) closed_by_pre = '{default: 0};
         CmdRd, CmdWr: begin
-          if (entry.t >= from_t) begin
-            r.columns++;
-            if (first_pending.exists(key) && first_pending[key]) begin
-              r.firsts++;
-              if (act_after_pre[key]) r.after_pre++;
-              else r.after_all++;
-            end else begin
-              r.hits++;
-            end
+          r.columns++;
+          if (first_pending[key]) begin
+            r.firsts++;
+            if (act_after_pre[key]) r.after_pre++;
+          end else begin
+            r.hits++;
           end
           first_pending[key] = 1'b0;
         end
@@ -162,18 +157,17 @@
   // ROW_HITS, ROW_MISSES and ROW_CONFLICTS against the classes of the column commands in the device log
   // since reset, read with the bus quiet
   task automatic expect_row_classes(input string what);
-    row_class_t r = row_classes(0, 4 * cycle);
-    row_class_t after;
+    row_class_t r = row_classes();
+    int unsigned columns = u_phy.u_device.count_rd + u_phy.u_device.count_wr;
     logic [31:0] hits;
     logic [31:0] misses;
     logic [31:0] conflicts;
     u_apb.read_ok(RegRowHits, hits);
     u_apb.read_ok(RegRowMisses, misses);
     u_apb.read_ok(RegRowConflicts, conflicts);
-    after = row_classes(0, 4 * cycle);
-    if (after.columns != r.columns) begin
+    if (u_phy.u_device.count_rd + u_phy.u_device.count_wr != columns) begin
       tb_error($sformatf("%s: %0d column commands while the row counters were read", what,
-                         after.columns - r.columns));
+                         u_phy.u_device.count_rd + u_phy.u_device.count_wr - columns));
       return;
     end
     $display("%s: ROW_HITS %0d, ROW_MISSES %0d, ROW_CONFLICTS %0d; log: %0d column commands, %0d hits, %0d first after an ACT (%0d after a PRE of the bank)",

@@ -102,6 +102,14 @@
       cap_snapshot[longint'(buffer.base) + b] = dram_read_line(eph_burst_addr_t'(longint'(buffer.base) + b));
   endtask
 
+  // the model's memory of the buffer as the snapshot at ARM found it
+  function automatic void cap_preset_snapshot();
+    foreach (cap_snapshot[b]) begin
+      cap_model.memory.preset(2 * b, cap_snapshot[b][255:0]);
+      cap_model.memory.preset(2 * b + 1, cap_snapshot[b][511:256]);
+    end
+  endfunction
+
   task automatic cap_arm(output logic [31:0] reason);
     dmc_command(CmdArm, reason);
   endtask

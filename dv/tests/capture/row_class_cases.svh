@@ -13,10 +13,7 @@
     cap_preset_lines(HostBurst, HostLines);
     cap_configure_streams(40);
     cap_arm_ok();
-    foreach (cap_snapshot[b]) begin
-      cap_model.memory.preset(2 * b, cap_snapshot[b][255:0]);
-      cap_model.memory.preset(2 * b + 1, cap_snapshot[b][511:256]);
-    end
+    cap_preset_snapshot();
     wait_cycles(8);
     u_streams.start();
 
