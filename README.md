@@ -88,7 +88,7 @@ time, `dv/mutants/README.rst`). CI calls it through `.ci/run`. The steps run sid
 ends. The two top-level builds start first and compile their C++ on those slots, the model's
 evaluation at -O1 and the test code at -O0. The mutant run, niced, starts once the front ends of
 both builds are done, and the unit testbenches, one at a time, once both are built. On a clean
-clone of this revision's final RTL and tests with an empty HOME, `.ci/run` passed in about 24
+clone of this revision's final RTL and tests with an empty HOME, `.ci/run` passed in about 21
 minutes at eight jobs on an 8-core machine with 23 GB: lint, elab, the nine formal tasks, the unit
 testbenches, both top-level lists (115 passing runs on the 32-bit build and 99 on the ECC build,
 with the three tests listed as failing), coverage (98.6% of 4,337 lines, 97.7% of 2,066 branches,
