@@ -287,6 +287,7 @@ module eph_dmc
   eph_bank_evt_t init_evt;
   logic init_flush;
   logic init_busy;
+  logic init_drive;
   logic init_waiting;
   logic phy_ready;
   logic update_timeout_event;
@@ -828,6 +829,7 @@ module eph_dmc
       .done(init_done),
       .phy_ready(phy_ready),
       .cmd(init_cmd),
+      .drive(init_drive),
       .init_active(init_active),
       .init_evt_valid(init_evt_valid),
       .init_evt(init_evt),
@@ -999,9 +1001,10 @@ module eph_dmc
   // a write is queued or on its way to the DFI
   assign writes_busy = !arm_ok || (wq_count != '0) || !write_quiet;
 
-  // DFI command output; the init player owns the bus while it runs
+  // DFI command output. The init player owns the bus from the cycle after its quiesce has seen
+  // the scheduler quiet until its table ends, so every command the scheduler places is carried.
   always_comb begin
-    out_cmd = init_busy ? init_cmd : sched_cmd;
+    out_cmd = init_drive ? init_cmd : sched_cmd;
     for (int phase = 0; phase < DfiPhases; phase++) begin
       dfi_cmd[phase] = out_cmd[phase].cmd;
       dfi_bg[phase] = out_cmd[phase].bg;
@@ -1022,7 +1025,7 @@ module eph_dmc
       (!axi_wq_valid || axi_wq_req.tag == '0) && (!wb_valid || wb_req.tag == '0));
   eph_dmc_one_command_source :
   assert property (@(posedge clk) disable iff (!rst_n_sync || !reset_seen)
-      init_busy |-> (sched_cmd[0].cmd == CmdNop && sched_cmd[1].cmd == CmdNop &&
+      init_drive |-> (sched_cmd[0].cmd == CmdNop && sched_cmd[1].cmd == CmdNop &&
                      sched_cmd[2].cmd == CmdNop && sched_cmd[3].cmd == CmdNop));
 `endif
 

@@ -28,6 +28,8 @@ module eph_init_seq
     output logic done,
     output logic phy_ready,
     output eph_dfi_cmd_t [DfiPhases-1:0] cmd,
+    // cmd is the DFI command bus; low until the scheduler has been seen quiet after the launch
+    output logic drive,
     output logic init_active,
 
     // bank changes played from the table, and the timer flush after it
@@ -363,15 +365,20 @@ module eph_init_seq
   end
 
   // command slots and status
+  // The player takes the DFI command bus only once settling has seen the scheduler quiet. Until
+  // then the scheduler keeps the bus, so a command that select 3 placed up to the launch cycle
+  // still reaches the DFI. No entry fires before then, because the quiesce wait starts after it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd  <= '0;
       busy <= 1'b0;
+      drive <= 1'b0;
       done <= 1'b0;
       paused <= 1'b0;
     end else begin
       cmd  <= cmd_next;
       busy <= in_run;
+      drive <= in_run && !launch && !settling;
       if (busy && !in_run) begin
         done <= 1'b1;
       end
@@ -476,10 +483,16 @@ module eph_init_seq
 
   // disable iff reads the reset as data; the flops still reset asynchronously
   /* verilator lint_off SYNCASYNCNET */
-  eph_init_seq_cmd_only_busy :
+  eph_init_seq_cmd_only_driving :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !busy |-> (cmd[0].cmd == CmdNop) && (cmd[1].cmd == CmdNop) && (cmd[2].cmd == CmdNop) &&
+      !drive |-> (cmd[0].cmd == CmdNop) && (cmd[1].cmd == CmdNop) && (cmd[2].cmd == CmdNop) &&
       (cmd[3].cmd == CmdNop));
+  // the bus passes to the player only from a quiet scheduler, and back only under the hold
+  eph_init_seq_drive_after_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $rose(drive) |-> $past(sched_quiet, 2) && sched_hold);
+  eph_init_seq_drive_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drive |-> busy && sched_hold);
   eph_init_seq_no_restart :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> !active && !busy);
   eph_init_seq_launch_active :

@@ -46,6 +46,7 @@ module tb_eph_init_seq;
   logic update_drained;
   logic sched_hold;
   logic sched_quiet;
+  logic drive;
   logic data_quiet;
   /* verilator lint_off UNUSEDSIGNAL */
   logic dfi_init_start;
@@ -75,6 +76,7 @@ module tb_eph_init_seq;
       .done(done),
       .phy_ready(phy_ready),
       .cmd(cmd),
+      .drive(drive),
       .init_active(init_active),
       .init_evt_valid(init_evt_valid),
       .init_evt(init_evt),
@@ -194,18 +196,23 @@ module tb_eph_init_seq;
       .irq(irq)
   );
 
-  // The scheduler is quiet a cycle after its hold, and the PHY acks controller updates at once. The
+  // The scheduler is quiet once its hold has lasted quiet_delay cycles (a command placed in the
+  // first held cycle keeps it busy longer), and the PHY acks controller updates at once. The
   // ack may be held for ctrl_ack_tail cycles after the request drops, as a PHY still updating would.
   int ctrl_ack_tail = 0;
   int ctrl_ack_left;
+  int quiet_delay = 1;
+  int held_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_quiet <= 1'b0;
+      held_cycles <= 0;
       dfi_ctrlupd_ack <= 1'b0;
       ctrl_ack_left <= 0;
     end else begin
-      sched_quiet <= sched_hold;
+      held_cycles <= sched_hold ? held_cycles + 1 : 0;
+      sched_quiet <= sched_hold && (held_cycles + 1 >= quiet_delay);
       if (dfi_ctrlupd_req) begin
         dfi_ctrlupd_ack <= 1'b1;
         ctrl_ack_left <= ctrl_ack_tail;
@@ -244,6 +251,9 @@ module tb_eph_init_seq;
   longint due_rise[$];
   bit due_seen;
   int timeouts;
+  bit drive_before;
+  bit quiet_seen;
+  longint drive_rose;
 
   // monitors: played commands, bank events one a cycle under the hold, DFI quiet under the ack
   always @(posedge clk) begin
@@ -254,8 +264,14 @@ module tb_eph_init_seq;
                              bg: int'(cmd[phase].bg), bank: int'(cmd[phase].bank),
                              addr: int'(cmd[phase].addr)});
           if (dfi_phyupd_ack) fail("table command while the PHY update is acknowledged");
+          if (!drive) fail("table command while the player does not drive the bus");
         end
       end
+      // the bus is the scheduler's until it has been seen quiet under this hold
+      if (drive && !drive_before && !quiet_seen) fail("player drives the bus before the scheduler was quiet");
+      if (drive && !drive_before) drive_rose <= cycle;
+      drive_before <= drive;
+      quiet_seen <= sched_hold && (quiet_seen || sched_quiet);
       if (init_evt_valid) begin
         events.push_back(init_evt);
         if (!sched_hold) fail("bank event without the scheduler hold");
@@ -828,7 +844,26 @@ module tb_eph_init_seq;
     $display("controller updates at interval 1: none for 300 cycles with the refresh debt at the limit");
   endtask
 
+  // A command placed in the launch cycle keeps the scheduler from quiet for some cycles. The
+  // player takes the bus only after quiet, and its first entry still waits the full quiesce.
+  int quiet_waits[3] = '{1, 3, 9};
+
+  task automatic case_quiet_late();
+    restart();
+    add(CmdMrw, 0, 0, 'h1234, 8);
+    add(CmdMpc, 0, 0, 'h10, 4);
+    load_table();
+    foreach (quiet_waits[i]) begin
+      quiet_delay = quiet_waits[i];
+      drive_rose = -1;
+      play($sformatf("quiet %0d cycles after the hold", quiet_delay), 0, 0, longint'(quiet_delay) - 1);
+      check(drive_rose >= 0, "player never drove the bus");
+    end
+    quiet_delay = 1;
+  endtask
+
   initial begin
+    case_quiet_late();
     case_events();
     case_dense();
     case_wait_active();
