@@ -1665,7 +1665,10 @@ units against a scheduler stand-in. At a dwell boundary with an empty
 round, the index after capture's new one must be refreshed first while the
 index capture left still holds queued writes, and the index it left next,
 ahead of any other free index. The init player's checks bank
-events, the flush and updates during a table. The merger's
+events, the flush and updates during a table, and that the player drives
+the DFI command bus only once the scheduler stand-in has been seen quiet
+after the launch, with the stand-in quiet 1, 3 and 9 cycles after its hold
+rises, as a command placed in the launch cycle keeps it. The merger's
 drives 3 and 8 streams with random bounds and records and checks the output
 against a stable sort. The scheduler's drives the queue and refresh
 interfaces from a small queue model and checks every command against the
