@@ -1406,13 +1406,14 @@ Before the first entry, the player quiesces the scheduler as for an update
 and waits tRFC + tCWL + 8 + tWR clocks, so that a refresh, a write's
 recovery or any other spacing started before RUN_INIT has expired when the
 table starts. The scheduler keeps the DFI command bus until the quiesce has
-seen it quiet (hold on, select 3 and its DFI outputs empty): select 3 still
-places what it holds in the first held cycle, which is the launch cycle, and
-that command reaches the DFI a cycle later, as the bank table, refresh and
-power units take it. The player drives the bus from the cycle after it has
-seen the scheduler quiet until its table ends, and its slots are empty
-outside that span, so no cycle has commands from both and no placed command
-is dropped. The commands it plays are seen by the scheduler's state. Each
+seen it and the data path quiet (hold on, select 3 and the scheduler's DFI
+outputs empty, no data phase running). Select 3 still places what it holds
+in the first held cycle, which is the launch cycle unless an update's hold
+ran straight into it, and that command reaches the DFI a cycle later, as the
+bank table, refresh and power units take it. The player drives the bus from
+the second cycle after the quiet one until its table ends, and its slots are
+empty outside that span, so no cycle has commands from both and no placed
+command is dropped. The commands it plays are seen by the scheduler's state. Each
 played ACT, PRE, PREab and REFab is passed, in play order and at most one a
 cycle through a four-entry event FIFO, to the bank table as a bank event,
 which the queues also see. The player stalls while the FIFO is full, which

@@ -501,7 +501,19 @@ Weaknesses found
      - The device model clears its refresh debt and restarts its interval at
        the end of every init table, while the block keeps its account
        across a RUN_INIT after the first, so the model's refresh checks are
-       off after such a table. load_timing_refusal plays one.
+       off after such a table. load_timing_refusal plays one. A probe that
+       ran RUN_INIT up to 16 times between write bursts, each table holding
+       a REFab, drew a model report of bank indices 0 to 3 refreshed ahead
+       by 5 against the limit of 4, alike before and after the bus hand-over
+       at RUN_INIT was mended. The block does not count a REFab played from
+       the table toward its pull-in, and the interface does not say whether
+       it should, so the model and the specification are settled together.
+   * - init player unit testbench in four states
+     - The testbench leaves the register control unit's ``refresh_owed``
+       and ``reads_queued`` inputs unconnected. Verilator reads them as 0
+       and the bench passes. The four-state simulator reads them as x, and
+       ``eph_regs_control_rerun_held`` fires in the case of a later RUN_INIT
+       in power-down. CI runs the bench in Verilator only.
    * - scheduler testbench's turnaround
      - The scheduler unit testbench's reference model requires tCCD_S
        between an RD and a WR as well as tCL + 10 - tCWL, which the timing

@@ -184,14 +184,15 @@
     pw_run_table(reason, timeout);
   endtask
 
-  // RUN_INIT of the written table; commands placed up to two cycles after it are still the scheduler's
+  // RUN_INIT of the written table. The launch follows the write's access phase A, and a command that
+  // select 3 places in the launch cycle is on the DFI in A + 2, so up to there commands are the scheduler's.
   task automatic pw_start_table(output logic [31:0] reason);
     bit was_initialized = u_phy.u_device.initialized;
     bit was_running = u_phy.u_device.refresh_running;
     u_phy.u_device.expect_init(init_table);
     u_phy.u_device.init_after = 64'sh7fff_ffff_ffff_ffff;
     dmc_command(CmdRunInit, reason);
-    u_phy.u_device.init_after = 4 * (pw_cmd_cycle + 2);
+    u_phy.u_device.init_after = 4 * (pw_cmd_cycle + 3);
     if (reason == ErrNone) return;
     u_phy.u_device.initialized = was_initialized;
     u_phy.u_device.refresh_running = was_running;
