@@ -39,8 +39,11 @@ Testbench
        interface document and tPPD (2 clocks between any two precharges),
        refresh per mode, the REFsb round rule and the refresh deadline. A
        set given by LOAD_TIMING holds from the accepted command on, also
-       against commands issued before it. Stores 40-bit beats on the ECC
-       build, and flips or sticks chosen bits of a stored beat.
+       against commands issued before it. After a RUN_INIT it checks the
+       table from the fifth cycle after the launch cycle on, because a
+       command that the scheduler picked before the stop reaches the DFI up
+       to 4 cycles later. Stores 40-bit beats on the ECC build, and flips or
+       sticks chosen bits of a stored beat.
    * - reference model
      - capture (ingress, loss episodes, merge order, layout, trigger,
        pointers), host ordering (global R and B order, forwarding, partial

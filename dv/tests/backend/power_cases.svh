@@ -184,14 +184,15 @@
     pw_run_table(reason, timeout);
   endtask
 
-  // RUN_INIT of the written table; commands placed up to two cycles after it are still the scheduler's
+  // RUN_INIT of the written table. A command that the scheduler picked before the launch cycle reaches
+  // the DFI up to 4 cycles after it, so the device model takes the table from the cycle after those.
   task automatic pw_start_table(output logic [31:0] reason);
     bit was_initialized = u_phy.u_device.initialized;
     bit was_running = u_phy.u_device.refresh_running;
     u_phy.u_device.expect_init(init_table);
     u_phy.u_device.init_after = 64'sh7fff_ffff_ffff_ffff;
     dmc_command(CmdRunInit, reason);
-    u_phy.u_device.init_after = 4 * (pw_cmd_cycle + 2);
+    u_phy.u_device.init_after = 4 * (pw_cmd_cycle + 6);
     if (reason == ErrNone) return;
     u_phy.u_device.initialized = was_initialized;
     u_phy.u_device.refresh_running = was_running;
