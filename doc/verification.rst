@@ -502,6 +502,26 @@ listed in the known issues.
        from the table end + 2 only, ``irq`` rises in that cycle, and
        LOAD_TIMING is accepted after the table
      - none
+   * - run_init_refresh_close
+     - 24 trials. In each, capture writes bank index 0 until the refresh
+       round lacks only that index, the streams then send 0.6 record a
+       cycle for 48 cycles, and DISARM lets the pulled-in REFsb of index 0
+       close the banks that capture left open. RUN_INIT of a table of two
+       MRW and an MPC, which changes no bank, is timed from the WRs at the
+       DFI so that its launch cycle falls from 9 cycles before to 2 cycles
+       after the cycle in which the scheduler places the PRE to the bank of
+       capture's last WR, the write-to-PRE spacing after that WR. Each
+       offset is swept twice. In every cycle each command slot of
+       ``sched_cmd`` must appear on the DFI in the same slot and cycle, the
+       device model must flag nothing (a REFsb or REFab with a bank open
+       included), and after each table a read in every bank must return
+       its line. Three tREFI of refresh and reads of every bank follow the
+       trials. Fails unless at least two trials had a scheduler command
+       placed from the launch cycle on. On RTL whose init player took the
+       DFI command bus in the cycle after the launch cycle, every such
+       command was lost, and the REFsb that followed the table met the
+       bank still open. It runs on both builds
+     - none
    * - load_timing_repeat
      - tREFI 2000 and REFab refresh. LOAD_TIMING of the unchanged set and of
        a set with a longer tREFI alone, each written just after a REFab with

@@ -19,6 +19,7 @@
 `include "backend/load_timing_cases.svh"
 `include "backend/schedule_rule_cases.svh"
 `include "backend/init_wait_cases.svh"
+`include "backend/init_refresh_cases.svh"
 `include "backend/load_timing_refusal.svh"
 `include "backend/load_timing_repeat.svh"
 `include "backend/load_timing_same_set.svh"
@@ -66,6 +67,7 @@
   `EPH_TEST(batch_read_row_wait)
   `EPH_TEST(urgent_owner_long_wait)
   `EPH_TEST(init_wait_locked)
+  `EPH_TEST(run_init_refresh_close)
   `EPH_TEST(load_timing_repeat)
   `EPH_TEST(load_timing_same_set)
   `EPH_TEST(load_timing_refusal)
