@@ -91,7 +91,9 @@ Failing tests and missed targets
        registers need a reference with no x, and the top's reference has
        one where a FIFO of three entries (the AXI read FIFO) can address a
        fourth entry that does not exist. The ECC build was not run with
-       these settings.
+       these settings. On the final RTL the 32-bit job ended after 676 s
+       with no relation between the registers found, and the ECC build's
+       job was not run.
 
 Weaknesses found
 ----------------
@@ -605,11 +607,11 @@ Checks not run in CI
        time (``ECC=1`` for the ECC build). On the final RTL ``make synth``
        ran on both builds and both meet the clock. ``make pnr`` laid out
        every unit on both builds with the ports' driving cell and load: the
-       scheduler, init and register units on the final RTL, and the others
-       on RTL that differs from it in none of their files. Every one routed
-       with no DRC violation and no unrouted net and met setup and hold at
-       both corners. ``make equiv`` proved every unit of both builds equal
-       (the scheduler, init and register units on the final RTL) and gave
-       no answer for ``eph_dmc`` (listed above). ``make gate`` passed on
+       init player on the final RTL, and the others on RTL that differs
+       from it in none of their files. Every one routed with no DRC
+       violation and no unrouted net and met setup and hold at both
+       corners. ``make equiv`` proved every unit of both builds equal on
+       the final RTL and gave no answer for ``eph_dmc`` on the 32-bit
+       build (listed above); its ECC job was not run. ``make gate`` passed on
        both builds on the final RTL. ``make test-4state`` passed its 16
        tests on the final RTL.
