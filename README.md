@@ -88,10 +88,10 @@ time, `dv/mutants/README.rst`). CI calls it through `.ci/run`. The steps run sid
 ends. The two top-level builds start first and compile their C++ on those slots, the model's
 evaluation at -O1 and the test code at -O0. The mutant run, niced, starts once the front ends of
 both builds are done, and the unit testbenches, one at a time, once both are built. On a clean
-clone of this revision's final RTL and tests with an empty HOME, `.ci/run` passed in about 21
+clone of this revision's final RTL and tests with an empty HOME, `.ci/run` passed in about 22
 minutes at eight jobs on an 8-core machine with 23 GB: lint, elab, the nine formal tasks, the unit
-testbenches, both top-level lists (115 passing runs on the 32-bit build and 99 on the ECC build,
-with the three tests listed as failing), coverage (98.6% of 4,337 lines, 97.7% of 2,066 branches,
+testbenches, both top-level lists (116 passing runs on the 32-bit build and 100 on the ECC build,
+with the three tests listed as failing), coverage (98.6% of 4,339 lines, 97.7% of 2,066 branches,
 296 of 296 cover point bins), and the mutant run of all 70 active rows (62 killed, 6 proved
 equivalent, 2 waived). The commits after that run change only documents.
 Other targets are `formal-deep` (the deeper proofs), `test-long` (zero_loss on seeds 2 to 10),
@@ -112,7 +112,7 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Lossless capture at 2/3 record per cycle for 200,000 cycles with host reads, refresh and PHY updates | zero loss, exact order | no loss, order exact on seeds 1 to 10 | `make test` (seed 1), `make test-long` (seeds 2 to 10) |
-| Host read latency under the zero-loss load, 200,000 cycles | at most 1,024 cycles, histogram printed | maxima SEED1LAT (seed 1), 889, 789, 806, 817, 740, 783, 703, 797 and 705 cycles (seeds 2 to 10); on every seed the REFsb of capture's bank index was taken before the postponement limit (Early 3 or 4, Window 47 to 53, Forced 0 on each seed), and the largest postponement was 3 of the limit of 4 | `make test`, `make test-long` |
+| Host read latency under the zero-loss load, 200,000 cycles | at most 1,024 cycles, histogram printed | maxima 870 (seed 1), 889, 789, 806, 817, 740, 783, 703, 797 and 705 cycles (seeds 2 to 10); on every seed the REFsb of capture's bank index was taken before the postponement limit (Early 3 or 4, Window 47 to 52, Forced 0 on each seed), and the largest postponement was 3 of the limit of 4 | `make test`, `make test-long` |
 | The same load for 20,000 cycles, seeds 1 to 5 | zero loss, reads within 1,024 cycles | no loss; latency maxima 777, 889, 649, 802 and 779 cycles | `make test` |
 | PHY update requested during the REFsb of capture's index, skew 512, reads waiting | no loss, reads within 1,024 cycles | no loss, with each update requested when a REFsb of capture's index is seen at the DFI, three in the run; latency maximum 632 cycles on seed 1 (update_on_capture_refresh). Seeds 2 to 4 were not run on this revision | `make test` (seed 1), `make test-one SEED=n` |
 | Directed read-service cases (a REFsb meeting a read or a batch, a near-full write queue, updates after a full phase and in Prep, a phase cut by capture pressure, an urgent read's batch) | no loss, reads within 1,024 cycles | all pass | `make test` |
@@ -130,7 +130,7 @@ Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 | Synthesized netlists against the RTL | equal | every unit of both builds equal. `eph_dmc` with the pulse rule on gave no answer: on the 32-bit build after 676 s, and after three settings on earlier revisions (listed); its ECC job was not run on the final RTL | `make equiv`, `make equiv ECC=1` |
 | Synthesized netlist from unknown state | every control output known after reset, one top-level test passes | 32-bit, reset check and register_smoke, worked_example, full_capture pass; ECC build, reset check and register_smoke, full_capture, ecc_host_corrected, scrub_correct, fill_zero pass | `make gate`, `make gate ECC=1` |
 | Power-down and self-refresh exit, host read from AR to first data | 55 and 238 cycles (reset timing set) | 39 and 217 cycles (pd_entry_exit, sr_entry_exit) | `make test` |
-| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.6% of 4,337 lines and 97.7% of 2,066 branches over the 115 32-bit and 99 ECC passing runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
+| RTL line and branch coverage of the passing top-level tests | 90%, cover points hit or waived | both builds merged: 98.6% of 4,339 lines and 97.7% of 2,066 branches over the 116 32-bit and 100 ECC passing runs, all 296 cover point bins of both builds hit | `make coverage` (in `make check`) |
 
 Other runs: `make formal` passes its nine tasks, with the merger's bounded proof (order, no loss or
 duplication, depth 13, 12 with flush), the timing engine's unbounded proof at two bank groups of two
