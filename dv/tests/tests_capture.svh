@@ -24,6 +24,7 @@
 `include "capture/update_gap_cases.svh"
 `include "capture/update_interval_cases.svh"
 `include "capture/row_class_cases.svh"
+`include "capture/handover_cases.svh"
 
   `EPH_TEST(full_capture)
   `EPH_TEST(eight_way_tie)
@@ -85,5 +86,6 @@
   `EPH_TEST(update_interval_two)
   `EPH_TEST(update_interval_three)
   `EPH_TEST(row_class_counts)
+  `EPH_TEST(handover_random)
 
   final if (cap_checks != 0) $display("capture: %0d checks made", cap_checks);
