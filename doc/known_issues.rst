@@ -511,18 +511,20 @@ Weaknesses found
        the table toward its pull-in, and the interface does not say whether
        it should, so the model and the specification are settled together.
    * - refresh reports under random command sequences
-     - A random probe outside the lists mixed capture, DISARM, later
+     - handover_random, in neither list, mixes capture, DISARM, later
        RUN_INITs with and without PREab or REFab, LOAD_TIMING of the same
        or other sets (``refresh_limit`` and tREFI included), PHY and
-       controller updates and power states at the APB's rate. On the final
-       RTL, 48 runs (24 seeds on each build) lost no scheduler command at
-       the DFI, and 8 failed on device model refresh reports: a bank index
-       refreshed ahead past the limit (5 runs), a missed refresh at debt 3
-       against a limit of 2 (2 runs) and a second REFsb to one index in a
-       round (1 run). In each of them a later table had played before the
-       report, after which the model's account is off (above),
-       but the reports were not traced one by one, so a fault of the
-       block's refresh account is not ruled out.
+       controller updates and power states at the APB's rate, and checks
+       that every command the scheduler places reaches the DFI. On the
+       final RTL, over 24 seeds on each build, no scheduler command was
+       lost. A version that let the device model restart its refresh
+       account after each table failed 8 of the 48 runs on model refresh
+       reports. A version that keeps the account over later tables, as the
+       test now does, failed 6: a bank index refreshed ahead past the limit
+       (5 runs) and a second REFsb to one index in a round (1 run). The reports were not
+       traced one by one, so a fault of the block's refresh account is not
+       ruled out. On the RTL before the bus hand-over was mended, 5 of 10
+       seeds on the 32-bit build lost scheduler commands at the DFI.
    * - init player unit testbench in four states
      - The testbench leaves the register control unit's ``refresh_owed``
        and ``reads_queued`` inputs unconnected. Verilator reads them as 0
