@@ -522,6 +522,17 @@ listed in the known issues.
        command was lost, and the REFsb that followed the table met the
        bank still open. It runs on both builds
      - none
+   * - handover_random
+     - In neither list. Rounds of capture with host traffic, DISARM, RUN_INIT
+       of short random tables (with and without PREab or REFab, INIT_LEN 0
+       included), LOAD_TIMING of the working set or another legal one,
+       idle stretches for the power states, and PHY and controller updates
+       at small intervals, with commands at the APB's rate. Every slot the
+       scheduler places must reach the DFI unchanged, and capture must
+       reach Done after each DISARM. The device model keeps its refresh
+       account over later tables. It fails on some seeds on model refresh
+       reports (known issues)
+     - none
    * - load_timing_repeat
      - tREFI 2000 and REFab refresh. LOAD_TIMING of the unchanged set and of
        a set with a longer tREFI alone, each written just after a REFab with
