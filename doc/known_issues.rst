@@ -515,16 +515,24 @@ Weaknesses found
        RUN_INITs with and without PREab or REFab, LOAD_TIMING of the same
        or other sets (``refresh_limit`` and tREFI included), PHY and
        controller updates and power states at the APB's rate, and checks
-       that every command the scheduler places reaches the DFI. On the
-       final RTL, over 24 seeds on each build, no scheduler command was
-       lost. A version that let the device model restart its refresh
-       account after each table failed 8 of the 48 runs on model refresh
-       reports. A version that keeps the account over later tables, as the
-       test now does, failed 6: a bank index refreshed ahead past the limit
-       (5 runs) and a second REFsb to one index in a round (1 run). The reports were not
-       traced one by one, so a fault of the block's refresh account is not
-       ruled out. On the RTL before the bus hand-over was mended, 5 of 10
-       seeds on the 32-bit build lost scheduler commands at the DFI.
+       that every command the scheduler places reaches the DFI. It keeps
+       the device model's refresh account over later tables. Over 24 seeds
+       a build, the RTL before the bus hand-over was mended failed 20
+       (32-bit) and 18 (ECC), mostly on the launch cycle's command lost.
+       The final RTL lost no command and failed 3 seeds on each build:
+
+       * A LOAD_TIMING that lowers ``refresh_limit`` below the rounds
+         already pulled in is accepted, and the next refresh takes an
+         index past the new limit (5 of the 6 failures; 32-bit seed 1,
+         limit 5 to 3 with every index 4 ahead, then a REFab). The refusal
+         rules cover only owed rounds.
+       * A REFab played from a table in the middle of an open REFsb round
+         (32-bit seed 5) was followed by a second REFsb to one index in
+         that round. The interface does not say what a table REFab does to
+         an open round.
+
+       At ``ctrlupd_interval`` 1 to 5, RUN_INIT was refused 400 times in a
+       row in 39 rounds, and LOAD_TIMING in 15, as the refusal rules allow.
    * - init player unit testbench in four states
      - The testbench leaves the register control unit's ``refresh_owed``
        and ``reads_queued`` inputs unconnected. Verilator reads them as 0
