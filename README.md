@@ -88,8 +88,8 @@ time, `dv/mutants/README.rst`). CI calls it through `.ci/run`. The steps run sid
 ends. The two top-level builds start first and compile their C++ on those slots, the model's
 evaluation at -O1 and the test code at -O0. The mutant run, niced, starts once the front ends of
 both builds are done, and the unit testbenches, one at a time, once both are built. On a clean
-clone of this revision's final RTL and tests with an empty HOME, `.ci/run` passed in about 22
-minutes at eight jobs on an 8-core machine with 23 GB: lint, elab, the nine formal tasks, the unit
+clone of this revision's final RTL and tests with an empty HOME, `.ci/run` passed in about 26
+minutes at eight jobs, beside another simulation, on an 8-core machine with 23 GB: lint, elab, the nine formal tasks, the unit
 testbenches, both top-level lists (116 passing runs on the 32-bit build and 100 on the ECC build,
 with the three tests listed as failing), coverage (98.6% of 4,339 lines, 97.7% of 2,066 branches,
 296 of 296 cover point bins), and the mutant run of all 70 active rows (62 killed, 6 proved
