@@ -1001,8 +1001,8 @@ module eph_dmc
   // a write is queued or on its way to the DFI
   assign writes_busy = !arm_ok || (wq_count != '0) || !write_quiet;
 
-  // DFI command output. The init player owns the bus from the cycle after its quiesce has seen
-  // the scheduler quiet until its table ends, so every command the scheduler places is carried.
+  // DFI command output. The init player owns the bus from the second cycle after its quiesce has
+  // seen the scheduler quiet until its table ends, so every command the scheduler places is carried.
   always_comb begin
     out_cmd = init_drive ? init_cmd : sched_cmd;
     for (int phase = 0; phase < DfiPhases; phase++) begin
