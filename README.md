@@ -93,7 +93,7 @@ minutes at eight jobs, beside another simulation, on an 8-core machine with 23 G
 testbenches, both top-level lists (116 passing runs on the 32-bit build and 100 on the ECC build,
 with the three tests listed as failing), coverage (98.6% of 4,339 lines, 97.7% of 2,066 branches,
 296 of 296 cover point bins), and the mutant run of all 70 active rows (62 killed, 6 proved
-equivalent, 2 waived). The commits after that run change only documents.
+equivalent, 2 waived). The commits after that run change only documents and one comment of the RTL.
 Other targets are `formal-deep` (the deeper proofs), `test-long` (zero_loss on seeds 2 to 10),
 `test-long-ecc` (ecc_zero_loss on seeds 2 to 10 and ecc_zero_loss_stored on the ECC build),
 `model`, `synth`, `pnr`, `equiv`, `gate` and `test-4state`. The whole design is past 40,000 cells,
@@ -106,7 +106,8 @@ the ECC build.
 ## Measured results
 
 Figures from the last runs of this revision, on the 32-bit build unless the row names the ECC build.
-The final RTL is that of commit `a8623ed`, and every figure is of it unless the row says otherwise.
+The final RTL is that of commit `a8623ed`, and every figure is of it unless the row says otherwise;
+later commits change one comment of the RTL and no logic.
 Targets are the requirements'; a miss is listed in `doc/known_issues.rst`.
 
 | Target | Requirement | Measured | Make target |
